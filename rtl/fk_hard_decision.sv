@@ -12,10 +12,11 @@ module fk_hard_decision
     output sym_t       [NB_MAX-1:0] decision_write_sym
 );
 
-  localparam int unsigned LEVELS = $clog2(Q);
-  localparam int unsigned FIRST_LEVELS = (DEC_STAGES == 1) ? LEVELS : (LEVELS + 1) / 2;
-  localparam int unsigned SECOND_LEVELS = LEVELS - FIRST_LEVELS;
-  localparam int unsigned KEPT = Q >> FIRST_LEVELS;
+  // S9 narrows the q candidates to four, in groups of four and then of
+  // four (gf64) or two (gf32); S10 picks one of the four
+  localparam int unsigned KEPT = 4;
+  localparam int unsigned QUARTERS = Q / 4;
+  localparam int unsigned SECOND_GROUP = QUARTERS / KEPT;
 
   // a candidate that is not the reference symbol loses a tie on its LLR
   typedef struct packed {
@@ -24,22 +25,33 @@ module fk_hard_decision
     sym_t symbol;
   } candidate_t;
 
-  typedef candidate_t [Q-1:0] candidate_vec_t;
-
-  // ties go to the left input, which holds the smaller symbols
-  function automatic candidate_vec_t reduce(candidate_vec_t in, int unsigned levels);
-    candidate_vec_t work;
-    work = in;
-    for (int unsigned level = 0; level < levels; level++) begin
-      for (int unsigned k = 0; k < (Q >> (level + 1)); k++) begin
-        if ({work[2*k+1].value, work[2*k+1].other} < {work[2*k].value, work[2*k].other}) begin
-          work[k] = work[2*k+1];
-        end else begin
-          work[k] = work[2*k];
+  // The group is compared pairwise in one level rather than as a tree of
+  // two, to halve the depth. A remaining tie goes to the lower symbol.
+  function automatic candidate_t pick(candidate_t [3:0] group, int unsigned count);
+    logic [3:0][LLR_W:0] key;
+    logic [3:0] win;
+    candidate_t picked;
+    for (int unsigned i = 0; i < 4; i++) begin
+      key[i] = {group[i].value, group[i].other};
+    end
+    win = '0;
+    picked = '0;
+    for (int unsigned i = 0; i < count; i++) begin
+      win[i] = 1'b1;
+      for (int unsigned j = 0; j < count; j++) begin
+        if (j < i) begin
+          win[i] = win[i] && key[i] < key[j];
+        end else if (j > i) begin
+          win[i] = win[i] && !(key[j] < key[i]);
         end
       end
     end
-    return work;
+    for (int unsigned i = 0; i < count; i++) begin
+      if (win[i]) begin
+        picked = picked | group[i];
+      end
+    end
+    return picked;
   endfunction
 
   // write-back registered at the end of S8
@@ -71,8 +83,8 @@ module fk_hard_decision
   candidate_t [NB_MAX-1:0][KEPT-1:0] kept_s9;
 
   for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_first
-    candidate_vec_t start;
-    candidate_vec_t reduced;
+    candidate_t [Q-1:0] start;
+    candidate_t [QUARTERS-1:0] quarter;
 
     for (genvar a = 0; a < Q; a++) begin : g_symbol
       assign start[a] = '{
@@ -82,70 +94,59 @@ module fk_hard_decision
           };
     end
 
-    assign reduced = reduce(start, FIRST_LEVELS);
-    assign kept_s9[lane] = reduced[KEPT-1:0];
-
-    logic unused_reduced;
-    assign unused_reduced = ^reduced[Q-1:KEPT];
-  end
-
-  if (DEC_STAGES == 1) begin : g_one_stage
-
-    for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_lane
-      assign decision_write_sym[lane] = kept_s9[lane][0].symbol;
+    for (genvar k = 0; k < QUARTERS; k++) begin : g_quarter
+      assign quarter[k] = pick(start[4*k+:4], 4);
     end
 
-    assign decision_write_valid   = valid_s9;
-    assign decision_write_tag     = tag_s9;
-    assign decision_write_lane_en = lane_en_s9;
-    assign decision_write_addr    = addr_s9;
-
-  end else begin : g_two_stages
-
-    logic valid_s10;
-    logic tag_s10;
-    logic [NB_MAX-1:0] lane_en_s10;
-    addr_t [NB_MAX-1:0] addr_s10;
-    candidate_t [NB_MAX-1:0][KEPT-1:0] kept_s10;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        valid_s10 <= 1'b0;
-      end else begin
-        valid_s10 <= valid_s9;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      tag_s10     <= tag_s9;
-      lane_en_s10 <= lane_en_s9;
-      addr_s10    <= addr_s9;
-      kept_s10    <= kept_s9;
-    end
-
-    // second part of the argmin in S10
-    for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_second
-      candidate_vec_t start;
-      candidate_vec_t reduced;
+    for (genvar k = 0; k < KEPT; k++) begin : g_kept
+      candidate_t [3:0] group;
 
       always_comb begin
-        start = '0;
-        start[KEPT-1:0] = kept_s10[lane];
+        group = '0;
+        group[SECOND_GROUP-1:0] = quarter[SECOND_GROUP*k+:SECOND_GROUP];
       end
 
-      assign reduced = reduce(start, SECOND_LEVELS);
-      assign decision_write_sym[lane] = reduced[0].symbol;
-
-      logic unused_reduced;
-      assign unused_reduced = ^{reduced[Q-1:1], reduced[0].value, reduced[0].other};
+      assign kept_s9[lane][k] = pick(group, SECOND_GROUP);
     end
-
-    assign decision_write_valid   = valid_s10;
-    assign decision_write_tag     = tag_s10;
-    assign decision_write_lane_en = lane_en_s10;
-    assign decision_write_addr    = addr_s10;
-
   end
+
+  // argmin carried to S10
+  logic valid_s10;
+  logic tag_s10;
+  logic [NB_MAX-1:0] lane_en_s10;
+  addr_t [NB_MAX-1:0] addr_s10;
+  candidate_t [NB_MAX-1:0][KEPT-1:0] kept_s10;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s10 <= 1'b0;
+    end else begin
+      valid_s10 <= valid_s9;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_s10     <= tag_s9;
+    lane_en_s10 <= lane_en_s9;
+    addr_s10    <= addr_s9;
+    kept_s10    <= kept_s9;
+  end
+
+  // second part of the argmin in S10
+  for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_second
+    candidate_t picked;
+
+    assign picked = pick(kept_s10[lane], KEPT);
+    assign decision_write_sym[lane] = picked.symbol;
+
+    logic unused_picked;
+    assign unused_picked = ^{picked.value, picked.other};
+  end
+
+  assign decision_write_valid   = valid_s10;
+  assign decision_write_tag     = tag_s10;
+  assign decision_write_lane_en = lane_en_s10;
+  assign decision_write_addr    = addr_s10;
 
   logic unused_write;
   assign unused_write = ^{llr_term_write_s8.layer};

@@ -33,7 +33,7 @@ package fk_pkg;
   // layer pipeline stages
   localparam int unsigned STAGE_CN_WRITE = 7;
   localparam int unsigned STAGE_LLR_WRITE = 8;
-  localparam int unsigned STAGE_DEC_WRITE = STAGE_LLR_WRITE + DEC_STAGES;
+  localparam int unsigned STAGE_DEC_WRITE = STAGE_LLR_WRITE + 2;
   localparam int unsigned HAZARD_SPAN = 6;
 
   // scalar types

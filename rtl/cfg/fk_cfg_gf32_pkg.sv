@@ -20,8 +20,7 @@ package fk_cfg_pkg;
 
   // pipeline timing seen at the ports
   localparam int unsigned START_DELAY = 2;
-  localparam int unsigned DEC_STAGES = 1;
-  localparam int unsigned OUT_DELAY = 13;
+  localparam int unsigned OUT_DELAY = 14;
 
   localparam logic [7:0] VARIANT_CODE = 8'h20;
 
