@@ -139,6 +139,12 @@ module fk_out_stream
   logic [PHASE_SLOTS-1:0][D*SYM_W-1:0] phase_beat;
   status_word_t pack_status_word;
   logic [OUT_W-1:0] pack_beat;
+  logic slice_ready;
+  logic slice_push;
+  logic skid_valid;
+  logic skid_last;
+  logic skid_tag;
+  logic [OUT_W-1:0] skid_data;
   logic out_valid;
   logic out_take;
   logic out_last;
@@ -259,7 +265,7 @@ module fk_out_stream
   end
 
   // inverse multiply
-  assign pack_free = !pack_valid || out_take;
+  assign pack_free = !pack_valid || slice_ready;
   assign convert_free = !convert_valid || pack_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -341,8 +347,31 @@ module fk_out_stream
 
   assign pack_beat = pack_status ? OUT_W'(pack_status_word) : OUT_W'(phase_beat[pack_phase]);
 
-  // output register
+  // output slice
+  // m_axis_tready enables only the registers below. The stages before the
+  // slice see its skid register, which is full only after a beat arrived while
+  // the output was held.
+  assign slice_ready = !skid_valid;
+  assign slice_push = pack_valid && slice_ready;
   assign out_take = !out_valid || m_axis_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (out_take) begin
+      skid_valid <= 1'b0;
+    end else if (slice_push) begin
+      skid_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slice_ready) begin
+      skid_data <= pack_beat;
+      skid_last <= pack_status;
+      skid_tag  <= pack_tag;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,8 +380,12 @@ module fk_out_stream
       out_last  <= 1'b0;
       out_tag   <= 1'b0;
     end else if (out_take) begin
-      out_valid <= pack_valid;
-      if (pack_valid) begin
+      out_valid <= skid_valid || slice_push;
+      if (skid_valid) begin
+        out_data <= skid_data;
+        out_last <= skid_last;
+        out_tag  <= skid_tag;
+      end else if (slice_push) begin
         out_data <= pack_beat;
         out_last <= pack_status;
         out_tag  <= pack_tag;
