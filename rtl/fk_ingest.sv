@@ -269,14 +269,39 @@ module fk_ingest
     logic unused_read_code_slot;
     assign unused_read_code_slot = read_code_slot_s0;
   end else begin : g_bit
+    logic write_valid_w1;
+    logic write_slot_w1;
+    block_t write_block_w1;
+    addr_t write_col_w1;
+    logic [USED_IN_W-1:0] write_syms_w1;
+
+    // beat register
+    // The beat is written one cycle after it is accepted, so that the port's
+    // handshake enables these registers alone and not the whole slot array.
+    // The slot is first read START_DELAY + 1 cycles after tlast.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_valid_w1 <= 1'b0;
+      end else begin
+        write_valid_w1 <= store_write_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      write_slot_w1  <= frame_now.in_slot;
+      write_block_w1 <= pos_now.block;
+      write_col_w1   <= pos_now.col;
+      write_syms_w1  <= s_axis_tdata[USED_IN_W-1:0];
+    end
+
     fk_ingest_bit_store u_store (
         .clk              (clk),
         .rst_n            (rst_n),
-        .write_valid      (store_write_valid),
-        .write_slot       (frame_now.in_slot),
-        .write_block      (pos_now.block),
-        .write_col        (pos_now.col),
-        .write_syms       (s_axis_tdata[USED_IN_W-1:0]),
+        .write_valid      (write_valid_w1),
+        .write_slot       (write_slot_w1),
+        .write_block      (write_block_w1),
+        .write_col        (write_col_w1),
+        .write_syms       (write_syms_w1),
         .code_mult        (code_mult),
         .read_valid_s0    (read_valid_s0),
         .read_slot_s0     (read_slot_s0),
