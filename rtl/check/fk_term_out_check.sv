@@ -11,7 +11,7 @@ module fk_term_out_check
     input logic        [      0:0]            m_axis_tuser,
     input logic                               m_axis_tlast,
     input frame_info_t                        seq_term_frame,
-    input layer_desc_t                        pipe_term_desc_s4,
+    input layer_desc_t                        desc_s5,
     input stop_table_t                        term_all_stops,
     input frame_done_t                        term_seq_done,
     input logic        [      1:0][TAU_W-1:0] valid_count,
@@ -111,14 +111,12 @@ module fk_term_out_check
     stop_state_t last_stop;
 
     assign start = seq_term_frame.valid && seq_term_frame.tag == 1'(tag);
-    assign writer = layer_live(
-        pipe_term_desc_s4, term_all_stops
-    ) && pipe_term_desc_s4.tag == 1'(tag);
+    assign writer = layer_live(desc_s5, term_all_stops) && desc_s5.tag == 1'(tag);
 
     always_ff @(posedge clk) begin
       last_start  <= start;
       last_writer <= writer;
-      last_layer  <= pipe_term_desc_s4.layer;
+      last_layer  <= desc_s5.layer;
       last_stop   <= term_all_stops[tag];
     end
 
@@ -156,7 +154,7 @@ bind fk_term_out fk_term_out_check u_term_out_check (
     .m_axis_tuser     (m_axis_tuser),
     .m_axis_tlast     (m_axis_tlast),
     .seq_term_frame   (seq_term_frame),
-    .pipe_term_desc_s4(pipe_term_desc_s4),
+    .desc_s5          (u_term_valid.desc_s5),
     .term_all_stops   (term_all_stops),
     .term_seq_done    (term_seq_done),
     .valid_count      (u_term_valid.valid_count),
