@@ -347,10 +347,10 @@ cycles.
      - 2
      - 4
    * - X, terminating layer's issue to first output beat
-     - 13
+     - 14
      - 14
    * - Worst case at Imax = 8, Nb = 30 or 16, Mb = 4, from the formula
-     - 2 + 991 + 186 + 13 = 1,192
+     - 2 + 991 + 186 + 14 = 1,193
      - 4 + 2,015 + 186 + 14 = 2,219
    * - Target
      - 1,300

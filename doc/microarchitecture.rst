@@ -29,9 +29,9 @@ Units
        rises one cycle after the internal reset is released.
    * - Ingest
      - ``fk_ingest``
-     - AXI4-Stream slave, frame length check, two input slots banked by column
-       block, first-touch read port delivering Nb LLR vectors a layer, formed
-       and multiplied by h.
+     - AXI4-Stream slave, frame length check, beat register, two input slots
+       banked by column block, first-touch read port delivering Nb LLR vectors
+       a layer, formed and multiplied by h.
    * - Sequencer
      - ``fk_seq``
      - APB4 slave and registers, two code slots, frame ring, layer issue,
@@ -58,7 +58,8 @@ Units
    * - Termination and output
      - ``fk_term_out``
      - Valid-layer counter, stop and squash, hard decisions, two decision
-       arrays, inverse multiply, output packing, status beat.
+       arrays, inverse multiply, output packing, status beat, output register
+       slice.
 
 Wrappers ``fk_ram_1r1w`` and ``fk_ram_1p`` hide the SRAM macros of the CN
 store and the gf64 input slots. The other arrays are flops by choice: the a
@@ -90,10 +91,11 @@ S0 never stalls. Signal names end in the stage in which they are valid.
      - 1-MF, normalization, saturation, N2D, 0.75 scale. Lane outputs
        registered at the end of S3.
    * - S4
-     - theta, layer validity against the current decisions, 2-MF first stage.
+     - theta, 2-MF first stage. Decision array read and comparison with the
+       reference symbols for the layer validity.
    * - S5
      - 2-MF second stage. L-MF ranking: pairwise compares of the m1 values
-       and a count of the symbols ahead of each.
+       and a count of the symbols ahead of each. Valid-layer counter and stop.
    * - S6
      - L-MF selection of the L symbols of rank 0 to L - 1.
    * - S7
@@ -101,9 +103,11 @@ S0 never stalls. Signal names end in the stage in which they are valid.
    * - S8
      - New C2V, update, D2N. A posteriori write at the end of S8 and the
        observation point.
-   * - S9, S10
-     - Hard decision written to the decision array at the end of S9 (gf32) or
-       S10 (gf64).
+   * - S9
+     - Hard decision, first half of the argmin.
+   * - S10
+     - Hard decision, second half of the argmin. Decision array write at the
+       end of S10.
 
 Inter-unit signals
 ------------------
@@ -210,23 +214,49 @@ to its write edge (end of S8) there are seven edges, so a layer issued seven
 cycles after a writer reads the written value. The scoreboard keeps the lane
 addresses and enables of the layers in S1 to S6 and holds the issue stage while
 any enabled lane of the next layer matches one of them. First-touch layers read
-no stored LLR and never stall. The same spacing covers the decision arrays, as
-a layer issued seven cycles after a writer reads the decisions in its S4, after
-the writer's decision write.
+no stored LLR and never stall. The same spacing covers the decision arrays. A
+writer writes its decisions at the end of its S10, and a layer issued seven
+cycles later reads them in its S4, which is the next cycle.
 
 Frames, tags and the squash
 ---------------------------
 
 Frames move in order through the two input slots, a two-entry frame ring in
 the sequencer and the two decision arrays. The ring index is the frame tag,
-which every descriptor carries. The termination unit decides in S4 whether a
-layer ends its frame and registers the decision in ``term_all_stops``, visible
-from S5 of that layer. A layer whose tag has stopped at an earlier layer index
-is dead (``layer_live`` in ``fk_pkg``): it writes neither the CN store, nor the
-a posteriori memory, nor the decision arrays, and the counter ignores it. The
+which every descriptor carries. The termination unit compares a layer with
+the decisions in S4, updates the valid-layer counter in S5 and decides there
+whether the layer ends its frame. The decision is registered in
+``term_all_stops`` and visible from S6 of that layer. A layer whose tag has
+stopped at an earlier layer index is dead (``layer_live`` in ``fk_pkg``): it
+writes neither the CN store, nor the a posteriori memory, nor the decision
+arrays, and the counter ignores it. When the stop becomes visible, every
+younger layer of the frame is in S5 or earlier, so the counter sees it before
+the layer's update and the squash before the layer's CN store write in S7. The
 sequencer stops issuing the frame when it sees the stop, and the next frame can
-issue from that cycle. A frame that is not decoded takes a ring entry and a
+issue from that cycle. Up to five layers issued after the terminating layer
+are dead. A frame that is not decoded takes a ring entry and a
 decision array with no layers, so its status beat keeps its place.
+
+Stream ports
+------------
+
+The output stream reads one decision bank a cycle, divides by h and packs the
+symbols into beats. A two-entry register slice drives ``m_axis_tvalid``,
+``m_axis_tdata``, ``m_axis_tuser`` and ``m_axis_tlast`` from flops. Its main
+register takes the packed beat directly when it is empty or taken, and a beat
+that arrives while the port is held waits in the skid register. Only the
+slice's registers depend on ``m_axis_tready`` in the same cycle, and the
+stages before it stop on the skid register being full. The accepted status
+beat reaches the sequencer as ``term_seq_done`` in the same cycle, because the
+slot release and the frame counters must take effect in the next cycle.
+
+The input side keeps ``s_axis_tready`` combinational, because a beat with
+``s_axis_tlast`` high is refused in the same cycle while the frame cannot
+start. On gf32 an accepted beat is held in a register and written to its input
+slot in the next cycle, well before the first-touch read in S1 of the first
+layer, START_DELAY + 1 cycles after the tlast beat. On gf64 the beat enters the
+metric pipeline of the input slots. The handshake thus enables only that
+register and the frame state, not the slot array.
 
 Memories
 --------
