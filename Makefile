@@ -11,6 +11,7 @@ VARIANTS := gf32 gf64
 RTL_SOURCES := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 
 include tools/tools.mk
+include formal/formal.mk
 include dv/dv.mk
 include model/model.mk
 include dv/unit/cn/cn.mk
