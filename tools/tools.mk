@@ -3,3 +3,6 @@ ELAB_LINT := tools/gatesyn_lint.sh
 
 # synthesis and timing: top, file list, constraints, output folder
 SYNTH_RUN := tools/synth.sh
+
+# event-driven simulation
+include tools/poppy.mk
