@@ -155,13 +155,11 @@ module fk_ingest_formal
   bit_llr_vec_t probe_sym;
   logic [1:0] probe_written;
   bit_llr_vec_t [1:0] probe_value;
-  bit_llr_vec_t probe_stored;
 
   assign current_slot = first_accept ? next_slot : frame_slot;
   assign write_pos = pos_t'(write_block) * pos_t'(Z) + pos_t'(write_col);
   assign probe_hit = write_valid && probe_pos >= write_pos && probe_pos < write_pos + pos_t'(SYMS);
   assign probe_sym = write_syms[probe_pos-write_pos];
-  assign probe_stored = u_ingest.g_bit.u_store.bank_q[write_slot][probe_block][probe_col];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -177,7 +175,7 @@ module fk_ingest_formal
     end
   end
 
-  // frame end: its own length and slot
+  // frame end
   logic start_error;
   logic frame_written;
   logic frame_covers_probe;
@@ -228,19 +226,17 @@ module fk_ingest_formal
       assert (!in_frame || u_ingest.frame_q.err_slot ||
           probe_written[frame_slot] == (probe_pos < queued_pos));
 
-      cover (ingest_seq_start.valid && !start_error && frame_covers_probe);
-      cover (first_accept && started == seq_t'(2) && probe_written == 2'b11);
-
       // the stored symbol stays until the slot is freed
       for (int s = 0; s < 2; s++) begin
         if (slot_state[s] != FREE && probe_written[s]) begin
           assert (u_ingest.g_bit.u_store.bank_q[s][probe_block][probe_col] == probe_value[s]);
         end
       end
+
+      // a whole good frame, and a slot used again
+      cover (ingest_seq_start.valid && !start_error && frame_covers_probe);
+      cover (first_accept && started == seq_t'(2) && probe_written == 2'b11);
     end
   end
-
-  logic unused_stored;
-  assign unused_stored = ^probe_stored;
 
 endmodule

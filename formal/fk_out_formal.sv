@@ -201,11 +201,9 @@ module fk_out_formal
       assert (!(streaming && !m_axis_tvalid));
       assert (ready_cycles <= head.beats);
 
+      // status beat of a decoded frame with the next one waiting
       cover (status_accept && head.decoded && frames == 2'd2);
     end
   end
-
-  logic unused_outputs;
-  assign unused_outputs = ^{bank_tag, bank_index, term_seq_done, m_axis_tuser};
 
 endmodule
