@@ -14,7 +14,7 @@ extern "C" {
 #define FK_CHAN_DEC_WORDS_CAP 256
 
 /* gf32 bit LLR = round(2 y / sigma^2 * scale / 1000), clamped to -31..31 */
-#define FK_CHAN_GF32_SCALE 1000
+#define FK_CHAN_GF32_SCALE 3000
 /* gf64 metric = round(llr(a) * scale / 1000) + offset, clamped to 0..63 */
 #define FK_CHAN_GF64_SCALE 1000
 #define FK_CHAN_GF64_OFFSET 20
