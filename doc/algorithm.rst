@@ -61,14 +61,16 @@ symbol value (k = 0 is the least significant bit), two's complement, positive
 for a 0 bit. The value -32 is used as -31. With d_k = 1 where lambda_k < 0,
 the channel LLR of x_n is
 
-    L_x(a) = min(127, sum over k where bit k of a differs from d_k of |lambda_k|)
+    L_x(a) = min(127, sum over k where bit k of a differs from d_k of abs(lambda_k))
 
 gf64 takes 64 unsigned 6-bit metrics per symbol, mu(a) for symbol value a,
 larger for a more likely symbol, as an orthogonal demodulator's correlator
 magnitudes are. The channel LLR of x_n is L_x(a) = max over b of mu(b) - mu(a).
 
 The channel LLR of y_n is L_y(h_n a) = L_x(a). Each symbol takes L_y on its
-first touch, which is in block row 0 of iteration 0.
+first touch, which is in block row 0 of iteration 0. The scale at which the
+demodulator supplies lambda_k and mu(a) is given in the interface
+specification, section Input stream. For gf32 it is three times the bit LLR.
 
 Schedule
 --------
@@ -171,7 +173,8 @@ for every lane.
 The modified trellis min-max decoder paper leaves this case open apart from a
 constant K, which it sets to E_L. The per-lane value of entry L is used instead,
 because one value for every lane (E_L or I_L) decoded worse in the error-rate
-runs, and I_L alone left an error floor on gf64.
+runs, and I_L alone left an error floor on gf64. A constant added to the
+per-lane value also decoded worse (see Fixed-point choices), so none is added.
 
 LLR update and hard decision
 ----------------------------
@@ -216,7 +219,89 @@ Floating-point reference decoder
 
 The error-rate runs compare the fixed-point decoder with a floating-point
 min-max decoder that uses the same schedule, the same channel LLRs before
-quantization, the 0.75 scale and uncompressed messages: for every lane, R_j(e)
+scaling and quantization, the 0.75 scale and uncompressed messages. Min-max
+arithmetic is unchanged by a common scale, so the gf32 input scale of 3 does
+not apply to it. For every lane, R_j(e)
 is the exact minimum over all paths of Nb - 1 other lanes whose delta symbols
 sum to e, of the largest scaled V2C value on the path. It has no early
 termination, and its decision is the argmin of the a posteriori LLR.
+
+Fixed-point choices
+-------------------
+
+The message width, the 0.75 scale, L, the candidate list and the recovery of
+the remaining symbols from entry L are fixed by the requirements. Four other
+choices were swept against the error rate, with codes ``codes/r087.json``
+(gf32) and ``codes/r075.json`` (gf64), Imax = 8 and tau = M. Each setting was
+built into the ``fer`` program of ``make fer`` and run on the fixed-point
+decoder alone (``fer --code CODE --ebn0 POINTS --frames 1000 --float 0``), at
+4.25 and 4.5 dB (gf32) and 1.25 and 1.5 dB (gf64) unless a row gives other
+points. Entries are the FER at those points, or the Eb/N0 at FER 1e-2
+interpolated between them. Choices that a row does not name are as specified
+above, with the gf32 input at a scale of 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Choice
+     - Settings and results
+     - Chosen
+   * - Value outside S_L: entry L's per-lane value plus a constant c,
+       saturated at 63
+     - gf32, scale 1: c = 0 gives 0.111 and 0.005, c = 1 gives 0.225 and
+       0.013, c = 4 gives 1.0 and 1.0 (2,000 frames). gf32, scale 3, four
+       points 4.125 to 4.5 dB: 4.38 dB with c = 1 and 4.39 dB with c = 0.
+       gf64: c = 0 gives 0.139 and 0.004, c = 1 gives 0.521 and 0.023,
+       c = 2 gives 0.999 and 0.740, and c = -1 (saturated at 0) gives 0.790
+       and 0.105.
+     - c = 0, as before
+   * - gf32 input scale, times the bit LLR, clamped to -31 to 31
+     - 1: 4.44 dB, 1.5: 4.44 dB, 2: 4.41 dB, 3: 4.36 dB, 4: 4.40 dB,
+       6: 4.47 dB. Scale 3 at four points 4.125 to 4.5 dB: 4.39 dB.
+     - 3
+   * - gf64 metric scale and offset
+     - (1, 20): 1.44 dB, (2, 15): 1.46 dB, (2, 5): 1.47 dB, (3, 0): above
+       1.5 dB
+     - (1, 20), as before
+   * - Width of Q' and of the a posteriori LLR
+     - Q' of 7 bits with the CN input min(63, (3 Q' + 2) >> 2). gf32: FER
+       equal to the frame at scale 1 with 7-bit and with 8-bit a posteriori
+       LLRs, and at scale 3 with 8-bit a posteriori LLRs. gf64 with Q' of 7 bits, the CN input clipped at 95
+       (wider than a message, as a bound) and 8-bit a posteriori LLRs:
+       1.40 dB against 1.44 dB.
+     - Q' of 6 bits, a posteriori of 7 bits, as before
+   * - Rounding of the 0.75 scale
+     - (3 Q') >> 2, (3 Q' + 2) >> 2 and (3 Q' + 3) >> 2. gf32,
+       scale 1: 0.284 and 0.014, 0.111 and 0.005, 0.097 and 0.005. gf64:
+       0.150 and 0.004, 0.139 and 0.004, 0.119 and 0.003.
+     - (3 Q' + 2) >> 2, as before
+
+The constant c moves every symbol outside S_L at once, and the error rate
+rises steeply with it in both directions. Q' above 63 does not change gf32
+decoding in these runs, because the check node keeps the minimum over 29
+lanes. The gf32 input scale matters for the same reason: the small values that
+the minimum selects need a fine step, and above a scale of 4 the clamp at 31
+costs more than the finer step gains.
+
+.. list-table:: Error rate of the chosen rule (``make fer``, Imax = 8, tau = M)
+   :header-rows: 1
+
+   * - Run
+     - FER 1e-2, fixed point
+     - FER 1e-2, floating point
+     - Gap
+     - Required gap
+   * - ``make fer VARIANT=gf32 EBN0=4.0:0.125:4.5 FRAMES=2000``
+     - 4.40 dB
+     - 4.15 dB
+     - 0.25 dB
+     - 0.2 dB
+   * - ``make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=1000``
+     - 1.47 dB
+     - 1.10 dB
+     - 0.37 dB
+     - 0.2 dB
+
+The crossings are interpolated on the logarithm of the FER between points.
+Neither build meets the 0.2 dB target with these choices, and the runs of
+20,000 frames a point that the target asks for have not been made.

@@ -108,6 +108,24 @@ beats (233 at Nb = 30).
 gf64 carries one symbol a beat: the metric mu(a) of symbol value a is at bits
 6a + 5 to 6a. A frame has N beats (1,008 at Nb = 16).
 
+The demodulator must deliver the channel values at the following scale. The
+error-rate figures of the decoding-algorithm chapter were measured with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Channel value
+     - Range
+   * - gf32
+     - lambda_b = round(3 x 2 y_b / sigma^2), three times the bit LLR of
+       BPSK with noise variance sigma^2 and a 0 bit sent as +1
+     - clamped to -31 to 31
+   * - gf64
+     - mu(a) = round(2 c(a) / N0) + 20, with c(a) the output of correlator a
+       for unit symbol energy
+     - clamped to 0 to 63
+
 Output stream
 -------------
 
