@@ -223,8 +223,9 @@ scaling and quantization, the 0.75 scale and uncompressed messages. Min-max
 arithmetic is unchanged by a common scale, so the gf32 input scale of 3 does
 not apply to it. For every lane, R_j(e)
 is the exact minimum over all paths of Nb - 1 other lanes whose delta symbols
-sum to e, of the largest scaled V2C value on the path. It has no early
-termination, and its decision is the argmin of the a posteriori LLR.
+sum to e, of the largest scaled V2C value on the path. Its decision is the
+argmin of the a posteriori LLR. It stops after the first iteration at whose
+end these decisions satisfy every check, or after Imax iterations.
 
 Fixed-point choices
 -------------------

@@ -28,6 +28,7 @@ typedef struct {
   long fixed_iters;
   long fixed_converged;
   long float_errors;
+  long float_iters;
 } worker_t;
 
 static unsigned long long mix(unsigned long long x) {
@@ -64,7 +65,7 @@ static void *work(void *arg) {
     w->fixed_converged += status.converged;
 
     if (!run->with_float) continue;
-    fk_float_decode(&run->field, &run->tables, run->imax, llr, dec);
+    w->float_iters += fk_float_decode(&run->field, &run->tables, run->imax, llr, dec);
     wrong = 0;
     for (int n = 0; n < n_total; n++) wrong += dec[n] != x[n];
     w->float_errors += wrong != 0;
@@ -192,11 +193,13 @@ int main(int argc, char **argv) {
       total.fixed_iters += workers[i].fixed_iters;
       total.fixed_converged += workers[i].fixed_converged;
       total.float_errors += workers[i].float_errors;
+      total.float_iters += workers[i].float_iters;
     }
     if (run.with_float) {
       printf("  %7.3f %8d %12.4e %10.3f %12.4e %10.3f %10ld\n", run.ebn0, run.frames,
              (double)total.fixed_errors / run.frames, (double)total.fixed_iters / run.frames,
-             (double)total.float_errors / run.frames, (double)run.imax, total.fixed_converged);
+             (double)total.float_errors / run.frames, (double)total.float_iters / run.frames,
+             total.fixed_converged);
     } else {
       printf("  %7.3f %8d %12.4e %10.3f %12s %10s %10ld\n", run.ebn0, run.frames,
              (double)total.fixed_errors / run.frames, (double)total.fixed_iters / run.frames, "-",

@@ -76,8 +76,8 @@ void fk_trace_free(fk_trace_t *trace);
 /* out(e) = min over e1 of max(a(e1), b(e + e1)) */
 void fk_minmax_conv(int q, const float *a, const float *b, float *out);
 
-/* floating-point min-max reference, full Imax iterations, dec as above */
-void fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
-                     const double *llr, int *dec);
+/* floating-point min-max reference, dec as above, returns the iterations run */
+int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
+                    const double *llr, int *dec);
 
 #endif

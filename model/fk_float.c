@@ -58,7 +58,26 @@ void fk_minmax_conv(int q, const float *a, const float *b, float *out) {
   conv_sorted(q, a, order_a, b, order_b, out, NULL);
 }
 
-void fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
+/* every check holds for the argmin decisions of y */
+static int syndrome_zero(int q, int z, const fk_code_t *code, float (*post)[FK_Q_CAP]) {
+  for (int b = 0; b < code->mb; b++) {
+    for (int r = 0; r < z; r++) {
+      int sum = 0;
+      for (int j = 0; j < code->nb; j++) {
+        const float *lj = post[j * z + (r + code->shift[b][j]) % z];
+        int best = 0;
+        for (int a = 1; a < q; a++) {
+          if (lj[a] < lj[best]) best = a;
+        }
+        sum ^= best;
+      }
+      if (sum != 0) return 0;
+    }
+  }
+  return 1;
+}
+
+int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
                      const double *llr, int *dec) {
   int q = field->q;
   int z = field->z;
@@ -93,6 +112,7 @@ void fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
     for (int a = 0; a < q; a++) post[n][field->mul[code->mult[n]][a]] = lx[a];
   }
 
+  int iters = 0;
   int symbol[FK_NB_CAP];
   int zref[FK_NB_CAP];
   int qs_order[FK_NB_CAP][FK_Q_CAP];
@@ -148,6 +168,11 @@ void fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
       float *lj = post[symbol[j]];
       for (int a = 0; a < q; a++) lj[a] = qn[j][a] + rj[a];
     }
+
+    if (row == m_total - 1) {
+      iters++;
+      if (syndrome_zero(q, z, code, post)) break;
+    }
   }
 
   for (int n = 0; n < n_total; n++) {
@@ -164,4 +189,5 @@ void fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
   free(bwd);
   free(qs);
   free(qn);
+  return iters;
 }
