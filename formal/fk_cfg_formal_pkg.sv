@@ -20,7 +20,6 @@ package fk_cfg_pkg;
 
   // pipeline timing, with the longer of the two decision pipelines
   localparam int unsigned START_DELAY = 2;
-  localparam int unsigned DEC_STAGES = 2;
   localparam int unsigned OUT_DELAY = 14;
 
   localparam logic [7:0] VARIANT_CODE = 8'h08;
