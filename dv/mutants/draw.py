@@ -57,28 +57,78 @@ UNIT_TESTS = [
 
 OPERATORS = ["eq", "logic", "arith", "rel", "shift", "bitwise", "const", "invert", "ternary"]
 
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status",
-           "note"]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "builds",
+           "status", "note"]
 
 HEADING = """Mutants
 =======
 
-Every row of this table is a deliberate test bug. It is a one-line fault that
-``run.sh`` plants in a copy of the RTL in the build folder, never in the
-product files, to show that the named test fails when the line is wrong.
+Every row of this table is a deliberate test bug, a one-line fault of the RTL
+that shows whether the named test fails when the line is wrong. The faults are
+never placed in the product files. ``run.sh`` copies the repository into the
+build folder and rewrites each drawn line of the copy, so that the line
+behaves as its old text unless the plusarg ``+MUTANT`` names the row
+(``+MUTANT=m12``), in which case it behaves as its new text. The selector is a
+variable of the package ``fk_mutant_pkg``, which exists only in the copy. A
+rewritten line keeps its line number.
+
+Drawing
+-------
 
 The rows were drawn by ``draw.py`` before any of them was run. Half of them
 come from control logic and half from the datapath. A row leaves the table
 only when its copy does not build or its line is gone, and later draws only
-add rows.
+add rows. A row's line is found by its old text, at the occurrence nearest to
+the line number drawn.
 
-The status column is filled by ``run.sh``. A row is killed when its test
-fails, by a checker, a comparison against the model or the testbench's cycle
-watchdog. It has survived when the test passes. A copy that does not build
-(no-build), a run past its wall-clock limit (timeout) and a run that ends
-without a verdict of the testbench (error) are not kills. A survivor gets a
-new test or an equivalence proof, and at most two rows are waived, each with
-its reason in the note column.
+Runs
+----
+
+``make mutants`` builds the copy once per testbench and variant:
+
+============ ============================ ====================
+Build        Testbench                    Rows
+============ ============================ ====================
+``cn-gf32``  check-node unit, GF(32)      test ``test-cn``
+``cn-gf64``  check-node unit, GF(64)      test ``test-cn``
+``top-gf32`` full design, GF(32)          every other test
+``top-gf64`` full design, GF(64)          every other test
+============ ============================ ====================
+
+Every build lists the rows whose lines it elaborates, and a row runs only on
+those builds of its testbench (the single-port RAM wrapper is used by gf64
+alone). Each test named by a row first runs on every build without a
+selector and must pass, which shows that the copy behaves as the product.
+Then each row runs against its test on each of its builds, six runs at once
+unless ``MUT_JOBS`` is given. The logs stay in ``build/mut/runs`` and the
+summary in ``build/mut/summary.txt``.
+
+Results
+-------
+
+The builds column gives the result on each build, and the status column the
+row's verdict:
+
+============= ===============================================================
+Status        Meaning
+============= ===============================================================
+killed        The test failed on at least one build, by a checker, a
+              comparison against the model, an assertion or the testbench's
+              cycle watchdog.
+survived      The test passed on every build.
+no-build      A build of the copy failed.
+timeout       A run passed its wall-clock limit (900 s unless
+              ``MUT_RUN_LIMIT`` is given).
+error         A run ended without a verdict of the testbench, or the test
+              failed without a selector.
+line gone     The old text is no longer in its file.
+============= ===============================================================
+
+A build error or a time-out is never a kill. A survivor gets a new test or an
+equivalence proof, and at most two rows are waived. ``make mutants`` fails
+when a row survives whose note does not begin with ``waived:`` or
+``equivalent:`` followed by the reason, or when a row ends as no-build,
+timeout or error.
 
 .. csv-table::
    :header-rows: 1
@@ -375,13 +425,14 @@ def read_table(path=TABLE):
         body.append(line[3:])
     reader = csv.reader(io.StringIO("\n".join(body)))
     header = next(reader)
-    if header != COLUMNS:
+    if header != COLUMNS and header != [column for column in COLUMNS if column != "builds"]:
         raise SystemExit(f"draw: table columns are {header}, expected {COLUMNS}")
     rows = []
     for cells in reader:
-        if len(cells) != len(COLUMNS):
+        if len(cells) != len(header):
             raise SystemExit(f"draw: table row {cells} has {len(cells)} cells")
-        row = dict(zip(COLUMNS, cells))
+        row = dict(zip(header, cells))
+        row.setdefault("builds", "")
         row["old"] = unliteral(row["old"])
         row["new"] = unliteral(row["new"])
         rows.append(row)
@@ -395,8 +446,17 @@ def row_text(row, header=False):
     return "   " + out.getvalue()
 
 
+def heading(path):
+    if not os.path.exists(path):
+        return HEADING
+    with open(path) as handle:
+        text = handle.read()
+    start = text.index(".. csv-table::")
+    return text[:start] + ".. csv-table::\n   :header-rows: 1\n\n"
+
+
 def write_table(rows, path=TABLE):
-    text = HEADING + row_text(dict(zip(COLUMNS, COLUMNS)), header=True) + "\n"
+    text = heading(path) + row_text(dict(zip(COLUMNS, COLUMNS)), header=True) + "\n"
     text += "".join(row_text(row) + "\n" for row in rows)
     scratch = path + ".tmp"
     with open(scratch, "w") as handle:
@@ -454,23 +514,6 @@ def command_row(args):
         print(row[column])
 
 
-def command_apply(args):
-    row = find_row(read_table(), args.id)
-    path = os.path.join(args.tree, row["file"])
-    if os.path.realpath(args.tree) == ROOT:
-        raise SystemExit("draw: refusing to plant a mutant in the product tree")
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        print(f"draw: {row['file']} line {row['line']} no longer reads {row['old']!r}")
-        sys.exit(3)
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
-
-
 def command_status(args):
     with TableLock():
         rows = read_table()
@@ -485,35 +528,150 @@ def command_note(args):
         write_table(rows)
 
 
+def read_tsv(path, width):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        rows = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+    for cells in rows:
+        if len(cells) != width:
+            raise SystemExit(f"draw: {path} has the line {cells}, not {width} fields")
+    return rows
+
+
+def kind_of(row):
+    return "cn" if row["test"] == "test-cn" else "top"
+
+
+def build_state(folder, names):
+    """Planting, failed builds and the rows each build elaborates."""
+    planted = {cells[0]: cells for cells in read_tsv(os.path.join(folder, "plant.tsv"), 4)}
+    failed = set()
+    path = os.path.join(folder, "builds-failed.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            failed = {line.split(":")[0] for line in handle.read().split()}
+    sites = {}
+    for name in names:
+        path = os.path.join(folder, f"sites-{name}.txt")
+        with open(path) if os.path.exists(path) else io.StringIO() as handle:
+            sites[name] = set(handle.read().split())
+    return planted, failed, sites
+
+
+def command_jobs(args):
+    planted, failed, sites = build_state(args.dir, args.builds)
+    rows = [row for row in read_table() if planted.get(row["id"], [""] * 2)[1] == "planted"]
+    baseline = []
+    runs = []
+    for row in rows:
+        for name in args.builds:
+            if name.startswith(kind_of(row) + "-") and row["id"] in sites[name]:
+                if (name, row["test"]) not in baseline:
+                    baseline.append((name, row["test"]))
+                runs.append((row["id"], name, row["test"]))
+    for name, test in baseline:
+        print(f"none {name} {test}")
+    for ident, name, test in runs:
+        print(f"{ident} {name} {test}")
+
+
+def command_culprits(args):
+    planted = read_tsv(args.plant, 4)
+    lines = {}
+    for ident, state, line, _ in planted:
+        if state == "planted":
+            row = find_row(read_table(), ident)
+            lines[(row["file"], line)] = ident
+    found = []
+    for log in args.logs:
+        with open(log, errors="replace") as handle:
+            for match in re.finditer(r"%Error[^:]*: (\S+?):(\d+):", handle.read()):
+                for (path, line), ident in lines.items():
+                    if match.group(1).endswith(path) and match.group(2) == line \
+                            and ident not in found:
+                        found.append(ident)
+    print(",".join(found))
+
+
+def row_verdict(row, planted, failed, sites, results, names):
+    """Status of a row and the result of each of its runs."""
+    cells = planted.get(row["id"])
+    if cells is None:
+        return "error", "", "the row was not planted"
+    if cells[1] != "planted":
+        return {"line-gone": "line gone"}.get(cells[1], cells[1]), "", cells[3]
+    own = [name for name in names if name.startswith(kind_of(row) + "-")]
+    broken = [name for name in own if name in failed]
+    if broken:
+        return "no-build", "", "the builds " + " ".join(broken) + " failed"
+    runs = []
+    for name in own:
+        if row["id"] not in sites[name]:
+            continue
+        base = results.get(("none", name, row["test"]))
+        result = results.get((row["id"], name, row["test"]))
+        if result is None:
+            status, evidence = "error", "no result"
+        elif base is None or base[0] != "pass":
+            status, evidence = "error", "the unchanged copy did not pass"
+        else:
+            status, evidence = result
+        runs.append((name, status, evidence))
+    if not runs:
+        return "error", "", "no build elaborates the line"
+    statuses = [status for _, status, _ in runs]
+    for status in ("killed", "timeout", "error", "survived"):
+        if status in statuses:
+            break
+    detail = ", ".join(f"{name} {status}" for name, status, _ in runs)
+    evidence = next((evidence for _, state, evidence in runs if state == status), "")
+    return status, detail, evidence
+
+
 def command_summary(args):
-    rows = {row["id"]: row for row in read_table()}
+    planted, failed, sites = build_state(args.dir, args.builds)
+    results = {}
+    for cells in read_tsv(os.path.join(args.dir, "results.tsv"), 6):
+        results[tuple(cells[:3])] = (cells[3], cells[5])
+    rows = read_table()
+    kinds = {name.split("-")[0] for name in args.builds}
     counts = {}
     failing = []
     waived = 0
-    for ident in args.ids:
-        result = os.path.join(args.dir, ident, "status")
-        status = open(result).read().strip() if os.path.exists(result) else "not run"
+    for (ident, name, test), (status, evidence) in sorted(results.items()):
+        if ident == "none" and status != "pass":
+            failing.append(f"the unchanged copy gives {status} on {name} {test}: {evidence}")
+    verdicts = {}
+    for row in rows:
+        if kind_of(row) not in kinds:
+            continue
+        status, detail, evidence = row_verdict(row, planted, failed, sites, results, args.builds)
+        verdicts[row["id"]] = (status, detail)
         counts[status] = counts.get(status, 0) + 1
-        note = rows[ident]["note"] if ident in rows else ""
-        if note.startswith("waived:"):
-            waived += 1
-        if status == "killed":
-            continue
-        if status in ("no-build", "line-gone"):
-            print(f"mutants: {ident} {status}, not counted, and the row may leave the table")
-            continue
-        if note.startswith(("waived:", "equivalent:")):
-            continue
-        failing.append(f"{ident} {status}")
+        note = row["note"]
+        waived += note.startswith("waived:")
+        print(f"mutants: {row['id']} {row['test']} {status} ({detail or 'not run'}) {evidence}"
+              .rstrip())
+        if status in ("no-build", "timeout", "error"):
+            failing.append(f"{row['id']} ended without a verdict ({status})")
+        elif status == "survived" and not note.startswith(("waived:", "equivalent:")):
+            failing.append(f"{row['id']} survived")
+    if args.record:
+        with TableLock():
+            rows = read_table()
+            for row in rows:
+                if row["id"] in verdicts:
+                    row["status"], row["builds"] = verdicts[row["id"]]
+            write_table(rows)
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
-    for line in failing:
-        print(f"mutants: {line}")
     if not counts.get("killed"):
         failing.append("no row was killed")
-        print("mutants: no row was killed")
     if waived > 2:
-        print(f"mutants: {waived} rows waived, at most 2 are allowed")
-    sys.exit(1 if failing or waived > 2 else 0)
+        failing.append(f"{waived} rows waived, at most 2 are allowed")
+    for line in failing:
+        print(f"mutants: FAIL {line}")
+    sys.exit(1 if failing else 0)
 
 
 def main():
@@ -530,9 +688,12 @@ def main():
     ids.add_argument("--field", default="id", choices=COLUMNS)
     row = sub.add_parser("row", help="file, line, old, new and test, one a line")
     row.add_argument("id")
-    apply = sub.add_parser("apply", help="plant a row in a copy of the tree")
-    apply.add_argument("id")
-    apply.add_argument("tree")
+    jobs = sub.add_parser("jobs", help="runs of a build folder, baseline first")
+    jobs.add_argument("dir")
+    jobs.add_argument("builds", nargs="+")
+    culprits = sub.add_parser("culprits", help="rows named by errors of build logs")
+    culprits.add_argument("plant")
+    culprits.add_argument("logs", nargs="*")
     status = sub.add_parser("status", help="fill the status column of a row")
     status.add_argument("id")
     status.add_argument("status")
@@ -541,11 +702,12 @@ def main():
     note.add_argument("text")
     summary = sub.add_parser("summary", help="results of a run, failing on survivors")
     summary.add_argument("dir")
-    summary.add_argument("ids", nargs="*")
+    summary.add_argument("builds", nargs="+")
+    summary.add_argument("--record", action="store_true", help="write status and builds")
     args = parser.parse_args()
     {"draw": command_draw, "add": command_add, "ids": command_ids, "row": command_row,
-     "apply": command_apply, "status": command_status, "note": command_note,
-     "summary": command_summary}[args.command](args)
+     "jobs": command_jobs, "culprits": command_culprits, "status": command_status,
+     "note": command_note, "summary": command_summary}[args.command](args)
 
 
 if __name__ == "__main__":

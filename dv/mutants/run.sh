@@ -1,42 +1,32 @@
 #!/usr/bin/env bash
-# usage: run.sh ID
-#        run.sh --baseline TEST...
+# usage: run.sh               every row of the table
+#        run.sh job ID BUILD TEST
 #
-# Plants row ID of the mutant table in a copy of the repository under the
-# build folder, builds the copy and runs the row's test against it. The result
-# is written to the status file of the row's folder and to the table's status
-# column. With --baseline the copy is left unchanged and every test named must
-# pass, to show that a failure of a mutant's test comes from its fault.
+# Every row is planted by plant.py in one copy of the repository under the
+# build folder, behind the run-time selector +MUTANT=ID. The copy is built
+# once per testbench and variant (cn-gf32, cn-gf64, top-gf32, top-gf64). Each
+# build lists the rows whose lines it elaborates, each row's test runs on every
+# such build of its testbench, and the row is killed when its test fails on
+# one of them. The same tests run first without a selector and must pass.
 #
-# Environment: MUT_BUILD (build folder), MUT_BUILD_LIMIT and MUT_RUN_LIMIT
-# (wall-clock seconds), MUT_VARIANT (top-level variants, both unless given)
-# and MUT_SEED,
-# MUT_RECORD=0 to leave the table alone, MUT_KEEP=1 to keep the objects,
-# MUT_SOURCE to copy a snapshot that passed its baseline instead of the
-# working tree.
+# Environment: MUT_BUILD (build folder), MUT_JOBS (runs at once), TB_JOBS
+# (compile jobs of a build), MUT_BUILDS (builds to make, all four unless given),
+# MUT_BUILD_LIMIT and MUT_RUN_LIMIT (wall-clock
+# seconds), MUT_SEED, MUT_RECORD=0 to leave the table alone.
 
 set -u -o pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 build=${MUT_BUILD:-$root/build/mut}
-build_limit=${MUT_BUILD_LIMIT:-1800}
+jobs=${MUT_JOBS:-6}
+tb_jobs=${TB_JOBS:-3}
+build_limit=${MUT_BUILD_LIMIT:-2400}
 run_limit=${MUT_RUN_LIMIT:-900}
-read -r -a variants <<<"${MUT_VARIANT:-gf32 gf64}"
 seed=${MUT_SEED:-11}
+cn_seed=7
 record=${MUT_RECORD:-1}
-keep=${MUT_KEEP:-0}
-source=$(cd "${MUT_SOURCE:-$root}" && pwd)
-
-baseline=0
-if [[ "${1:-}" == "--baseline" ]]; then
-  baseline=1
-  shift
-fi
-if [[ $# -lt 1 || ($baseline -eq 0 && $# -ne 1) ]]; then
-  echo "usage: run.sh ID | run.sh --baseline TEST..." >&2
-  exit 2
-fi
+read -r -a builds <<<"${MUT_BUILDS:-cn-gf32 cn-gf64 top-gf32 top-gf64}"
 
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
@@ -46,162 +36,176 @@ case "$build/" in
     exit 2
     ;;
 esac
+tree=$build/tree
 
-if [[ $baseline -eq 1 ]]; then
-  id=baseline-$(IFS=-; echo "$*")
-  tests=("$@")
-  test=$*
-else
-  id=$1
-  mapfile -t fields < <(python3 "$here/draw.py" row "$id")
-  if [[ ${#fields[@]} -ne 5 ]]; then
-    echo "run.sh: cannot read row $id from the table" >&2
-    exit 2
-  fi
-  file=${fields[0]}
-  line=${fields[1]}
-  test=${fields[4]}
-  tests=("$test")
-fi
-
-work=$build/$id
-tree=$work/tree
-rm -rf "$work"
-mkdir -p "$tree"
-
-finish() {
-  local status=$1
-  local evidence=$2
-  echo "$status" >"$work/status"
-  printf '%s,%s,%s,%s,%s,"%s"\n' "$id" "$test" "$status" "$build_seconds" "$run_seconds" \
-    "${evidence//\"/\'}" >>"$build/results.csv"
-  echo "$id $test: $status (build ${build_seconds}s, run ${run_seconds}s) $evidence"
-  if [[ $baseline -eq 0 && $record -eq 1 ]]; then
-    python3 "$here/draw.py" status "$id" "$status"
-  fi
-  if [[ $keep -eq 0 ]]; then
-    rm -rf "$work"/cn/*/obj "$work"/build/tb/*/obj
-  fi
-  case "$status" in
-    killed | pass) exit 0 ;;
-    survived) exit 1 ;;
-    *) exit 2 ;;
+binary_of() {
+  case "$1" in
+    top-*) echo "$build/top/tb/${1#top-}/obj/Vfk_tb" ;;
+    cn-*) echo "$build/cn/${1#cn-}/obj/Vfk_cn_unit_tb" ;;
   esac
 }
-
-build_seconds=0
-run_seconds=0
-
-# copy of the working tree without build outputs, or of a snapshot
-if [[ -d "$source/.git" ]]; then
-  (cd "$source" && git ls-files -z -co --exclude-standard |
-    tar --null --ignore-failed-read -T - -cf - 2>/dev/null) | tar -C "$tree" -xf - ||
-    finish error "the working tree could not be copied"
-else
-  tar -C "$source" -cf - . | tar -C "$tree" -xf - ||
-    finish error "the snapshot $source could not be copied"
-fi
-
-# plant the fault, and check that it is the only change
-if [[ $baseline -eq 0 ]]; then
-  python3 "$here/draw.py" apply "$id" "$tree" >"$work/apply.log" 2>&1
-  applied=$?
-  if [[ $applied -eq 3 ]]; then
-    finish line-gone "$(cat "$work/apply.log")"
-  elif [[ $applied -ne 0 ]]; then
-    finish error "$(tail -1 "$work/apply.log")"
-  fi
-  changed=$(diff "$source/$file" "$tree/$file" | grep -c '^[<>]')
-  if [[ "$changed" != "2" ]]; then
-    finish error "the copy of $file differs from its source in $changed lines, not one"
-  fi
-  diff "$source/$file" "$tree/$file" >"$work/mutant.diff"
-fi
 
 # sub-makes take only the variables given here
 submake() {
   timeout "$1" env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL -u VARIANT -u SEED \
-    -u BUILD -u TESTS make -C "$tree" "${@:2}"
+    -u BUILD -u TESTS -u TB_JOBS make -C "$tree" "${@:2}"
 }
 
-cn_tests=()
-top_tests=()
-for name in "${tests[@]}"; do
-  if [[ "$name" == "test-cn" ]]; then
-    cn_tests+=("$name")
+# one run: a row on a build, or the unchanged copy when ID is "none"
+run_job() {
+  local id=$1 name=$2 test=$3
+  local log=$build/runs/$id-$name-$test.log
+  local selector=()
+  local start=$SECONDS
+  local rc status evidence
+  [[ "$id" != "none" ]] && selector=("+MUTANT=$id")
+  rm -f "$log"
+
+  case "$name" in
+    top-*)
+      local variant=${name#top-}
+      local spec=$test${selector:+:${selector[0]}}
+      submake "$run_limit" BUILD="$build/top" VARIANT="$variant" SEED="$seed" TB_JOBS=1 \
+        TESTS="$spec" test-top >"$log.make" 2>&1
+      rc=$?
+      local tag=${spec//+/}
+      tag=${tag//:/_}
+      cp "$build/top/tb/$variant/logs/${tag//=/-}.log" "$log" 2>/dev/null
+      ;;
+    cn-*)
+      local folder=$build/runs/$id-$name
+      mkdir -p "$folder"
+      (cd "$folder" && timeout "$run_limit" "$(binary_of "$name")" +seed=$cn_seed \
+        +verilator+rand+reset+2 +verilator+seed+$cn_seed +verilator+quiet \
+        "${selector[@]}" >"$log" 2>&1)
+      rc=$?
+      ;;
+  esac
+
+  # a failure printed by the testbench, a checker or the watchdog is a kill
+  if [[ $rc -eq 124 ]]; then
+    status=timeout
+    evidence="run past ${run_limit}s"
+  elif [[ ! -s "$log" ]]; then
+    status=error
+    evidence="exit $rc and no log"
+  elif [[ "$id" != "none" ]] && ! grep -q "^MUTANT $id live" "$log"; then
+    status=error
+    evidence="the selector reached no line of this build"
   else
-    top_tests+=("$name")
+    evidence=$(grep -m 1 -E "^TEST $test FAILED|^ERROR |^FAIL |passed, [1-9][0-9]* failed$|Assertion failed" "$log")
+    if [[ -n "$evidence" ]]; then
+      status=killed
+    elif [[ $rc -eq 0 ]] && grep -qE "^TEST $test PASSED$|^[0-9]+ passed, 0 failed$" "$log"; then
+      status=survived
+    else
+      status=error
+      evidence="exit $rc without a verdict of the testbench"
+    fi
   fi
+  [[ "$id" == "none" && "$status" == "survived" ]] && status=pass
+  [[ "$id" == "none" && "$status" == "killed" ]] && status=fail
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$name" "$test" "$status" "$((SECONDS - start))" \
+    "${evidence//$'\t'/ }" >"$log.result"
+  echo "$id $name $test: $status ($((SECONDS - start))s) $evidence"
+}
+
+if [[ "${1:-}" == "job" ]]; then
+  [[ $# -eq 4 ]] || { echo "usage: run.sh job ID BUILD TEST" >&2; exit 2; }
+  run_job "$2" "$3" "$4"
+  exit 0
+fi
+[[ $# -eq 0 ]] || { echo "usage: run.sh | run.sh job ID BUILD TEST" >&2; exit 2; }
+
+started=$SECONDS
+mkdir -p "$build/logs" "$build/runs"
+rm -f "$build"/runs/*.result "$build/jobs.txt" "$build/results.tsv"
+
+# copy of the working tree with every row planted; files that did not change
+# keep their times, so a second run rebuilds only what the table changed
+stage=$build/stage
+rm -rf "$stage"
+mkdir -p "$stage"
+(cd "$root" && git ls-files -z -co --exclude-standard |
+  tar --null --ignore-failed-read -T - -cf - 2>/dev/null) | tar -C "$stage" -xf - || {
+  echo "mutants: the working tree could not be copied"
+  exit 2
+}
+skip=""
+attempt=0
+while :; do
+  rm -rf "$stage.planted"
+  cp -a "$stage" "$stage.planted"
+  python3 "$here/plant.py" "$stage.planted" --skip "$skip" >"$build/plant.tsv" || {
+    echo "mutants: the rows could not be planted"
+    exit 2
+  }
+  for id in ${skip//,/ }; do
+    printf '%s\tno-build\t\tthe copy with this row planted did not build\n' "$id" >>"$build/plant.tsv"
+  done
+  mkdir -p "$tree"
+  rsync -rlpc --delete "$stage.planted/" "$tree/"
+
+  # builds, one after the other with TB_JOBS compile jobs each
+  failed=""
+  for name in "${builds[@]}"; do
+    log=$build/logs/build-$name.log
+    start=$SECONDS
+    case "$name" in
+      top-*)
+        submake "$build_limit" BUILD="$build/top" VARIANT="${name#top-}" TB_JOBS="$tb_jobs" \
+          tb-build >"$log" 2>&1
+        ;;
+      cn-*)
+        # the unit's makefile asks Verilator for every core, the wrapper's own job counts win
+        printf '#!/bin/sh\nexec verilator "$@" --build-jobs %s --verilate-jobs %s\n' "$tb_jobs" "$tb_jobs" >"$build/verilator-jobs"
+        chmod +x "$build/verilator-jobs"
+        submake "$build_limit" -f dv/unit/cn/cn.mk CN_BUILD="$build/cn" \
+          CN_VERILATOR="$build/verilator-jobs" "$(binary_of "$name")" >"$log" 2>&1
+        ;;
+    esac
+    rc=$?
+    echo "mutants: build $name exit $rc in $((SECONDS - start))s"
+    [[ $rc -ne 0 ]] && failed="$failed $name:$rc"
+  done
+  printf '%s\n' $failed >"$build/builds-failed.txt"
+  [[ -z "$failed" ]] && break
+
+  # rows named by a build error leave the copy, once
+  culprits=$(python3 "$here/draw.py" culprits "$build/plant.tsv" "$build"/logs/build-*.log)
+  if [[ $attempt -ge 1 || -z "$culprits" ]]; then
+    break
+  fi
+  skip=$culprits
+  attempt=1
+  echo "mutants: rows $skip stop the build, building again without them"
 done
-cn=(-f dv/unit/cn/cn.mk CN_BUILD="$work/cn")
-top=(SEED="$seed" BUILD="$work/build")
+rm -rf "$stage" "$stage.planted"
 
-# build
-start=$SECONDS
-built=0
-if [[ ${#cn_tests[@]} -gt 0 ]]; then
-  submake "$build_limit" "${cn[@]}" "$work/cn/gf32/obj/Vfk_cn_unit_tb" \
-    "$work/cn/gf64/obj/Vfk_cn_unit_tb" >>"$work/build.log" 2>&1
-  built=$?
-fi
-if [[ ${#top_tests[@]} -gt 0 ]]; then
-  for variant in "${variants[@]}"; do
-    [[ $built -ne 0 ]] && break
-    submake "$build_limit" "${top[@]}" VARIANT="$variant" tb-build >>"$work/build.log" 2>&1
-    built=$?
-  done
-fi
-build_seconds=$((SECONDS - start))
-[[ $built -eq 124 ]] && finish timeout "build past ${build_limit}s"
-[[ $built -ne 0 ]] && finish no-build "$(grep -m 1 '%Error' "$work/build.log")"
-
-# run
-start=$SECONDS
-ran=0
-logs=()
-passes=()
-kills=()
-if [[ ${#cn_tests[@]} -gt 0 ]]; then
-  submake "$run_limit" "${cn[@]}" -k test-cn >>"$work/run.log" 2>&1
-  ran=$?
-  for cn_variant in gf32 gf64; do
-    logs+=("$work/cn/$cn_variant/test.log")
-    passes+=('^[0-9]+ passed, 0 failed$')
-  done
-  kills+=('^FAIL ' '^[0-9]+ passed, [1-9][0-9]* failed$')
-fi
-if [[ ${#top_tests[@]} -gt 0 ]]; then
-  for variant in "${variants[@]}"; do
-    [[ $ran -ne 0 ]] && break
-    submake "$run_limit" "${top[@]}" VARIANT="$variant" TB_JOBS=1 TESTS="${top_tests[*]}" \
-      test-top >>"$work/run.log" 2>&1
-    top_ran=$?
-    [[ $ran -eq 0 ]] && ran=$top_ran
-    for name in "${top_tests[@]}"; do
-      logs+=("$work/build/tb/$variant/logs/$name.log")
-      passes+=("^TEST $name PASSED$")
-      kills+=("^TEST $name FAILED")
-    done
-  done
-  kills+=('^ERROR ')
-fi
-run_seconds=$((SECONDS - start))
-kills+=('Assertion failed')
-
-# verdict: a failure printed by the testbench or a checker is a kill
-[[ $ran -eq 124 ]] && finish timeout "run past ${run_limit}s"
-passed=1
-for index in "${!logs[@]}"; do
-  grep -qE "${passes[$index]}" "${logs[$index]}" 2>/dev/null || passed=0
+# rows whose lines each build elaborates
+for name in "${builds[@]}"; do
+  binary=$(binary_of "$name")
+  : >"$build/sites-$name.txt"
+  [[ " $failed " == *" $name:"* || ! -x "$binary" ]] && continue
+  case "$name" in
+    top-*) (cd "$build" && timeout 300 "$binary" +MUTANT_SITES +TEST=smoke +CYCLES=1 \
+      +CODES="$tree/dv/tests/cases/${name#top-}" +OUTDIR="$build/logs" >"$build/logs/sites-$name.log" 2>&1) ;;
+    cn-*) (cd "$build" && timeout 300 "$binary" +MUTANT_SITES +verilator+quiet \
+      >"$build/logs/sites-$name.log" 2>&1) ;;
+  esac
+  grep -oE '^MUTANT SITE m[0-9]+' "$build/logs/sites-$name.log" | cut -d' ' -f3 | sort -u \
+    >"$build/sites-$name.txt"
 done
-pattern=$(IFS='|'; echo "${kills[*]}")
-evidence=$(cat "${logs[@]}" 2>/dev/null | grep -m 1 -E "$pattern")
-if [[ $ran -eq 0 && $passed -eq 1 ]]; then
-  [[ $baseline -eq 1 ]] && finish pass ""
-  finish survived ""
-elif [[ $ran -ne 0 && -n "$evidence" ]]; then
-  [[ $baseline -eq 1 ]] && finish error "the unchanged copy fails: $evidence"
-  finish killed "$evidence"
-else
-  finish error "exit $ran without a verdict of the testbench"
-fi
+
+# unchanged copy first, then every planted row on every build that has its line
+python3 "$here/draw.py" jobs "$build" "${builds[@]}" >"$build/jobs.txt" || exit 2
+echo "mutants: $(grep -vc '^none' "$build/jobs.txt") mutant runs and $(grep -c '^none' "$build/jobs.txt") baseline runs, ${jobs} at once"
+MUT_BUILD=$build xargs -P "$jobs" -L 1 bash "$here/run.sh" job <"$build/jobs.txt" \
+  >"$build/logs/runs.log" 2>&1
+cat "$build"/runs/*.result >"$build/results.tsv" 2>/dev/null
+
+echo "mutants: wall time $((SECONDS - started))s"
+record_flag=()
+[[ $record -eq 1 ]] && record_flag=(--record)
+python3 "$here/draw.py" summary "$build" "${builds[@]}" "${record_flag[@]}" | tee "$build/summary.txt"
+exit "${PIPESTATUS[0]}"
