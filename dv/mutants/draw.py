@@ -502,7 +502,9 @@ def command_add(args):
 def command_ids(args):
     printed = []
     for row in read_table():
-        if args.test is None or row["test"] == args.test:
+        if args.equivalent and not row["note"].startswith("equivalent:"):
+            continue
+        if (args.test is None or row["test"] == args.test) and args.id in (None, row["id"]):
             if row[args.field] not in printed:
                 printed.append(row[args.field])
     print("\n".join(printed))
@@ -629,6 +631,18 @@ def row_verdict(row, planted, failed, sites, results, names):
     return status, detail, evidence
 
 
+def proof_results(folder, ident):
+    found = []
+    prove = os.path.join(folder, "prove")
+    if os.path.isdir(prove):
+        for name in sorted(os.listdir(prove)):
+            if name.startswith(ident + "-") and name.endswith(".result"):
+                with open(os.path.join(prove, name)) as handle:
+                    variant = name[len(ident) + 1:-len(".result")]
+                    found.append(f"{variant} {handle.read().strip()}")
+    return found
+
+
 def command_summary(args):
     planted, failed, sites = build_state(args.dir, args.builds)
     results = {}
@@ -653,9 +667,15 @@ def command_summary(args):
         waived += note.startswith("waived:")
         print(f"mutants: {row['id']} {row['test']} {status} ({detail or 'not run'}) {evidence}"
               .rstrip())
+        proofs = proof_results(args.dir, row["id"])
+        if note.startswith("equivalent:"):
+            print(f"mutants: {row['id']} equivalence " + (", ".join(proofs) or "not proved"))
         if status in ("no-build", "timeout", "error"):
             failing.append(f"{row['id']} ended without a verdict ({status})")
-        elif status == "survived" and not note.startswith(("waived:", "equivalent:")):
+        elif status == "survived" and note.startswith("equivalent:"):
+            if not proofs or any(proof.split(" ", 1)[1] != "proved" for proof in proofs):
+                failing.append(f"{row['id']} survived and its equivalence was not proved")
+        elif status == "survived" and not note.startswith("waived:"):
             failing.append(f"{row['id']} survived")
     if args.record:
         with TableLock():
@@ -685,6 +705,8 @@ def main():
     add.add_argument("--seed", default=SEED)
     ids = sub.add_parser("ids", help="row ids or another column, once each")
     ids.add_argument("--test")
+    ids.add_argument("--id")
+    ids.add_argument("--equivalent", action="store_true", help="rows noted as equivalent")
     ids.add_argument("--field", default="id", choices=COLUMNS)
     row = sub.add_parser("row", help="file, line, old, new and test, one a line")
     row.add_argument("id")

@@ -189,14 +189,32 @@ def plant(tree, rows):
     return results
 
 
+def apply_literal(tree, row):
+    """Write the new text of one row into its line, for an equivalence proof."""
+    path = os.path.join(tree, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = locate(lines, row["old"], int(row["line"]))
+    if index is None:
+        raise SystemExit(f"plant: {row['file']} no longer holds {row['old']!r}")
+    raw = lines[index]
+    lines[index] = raw[:len(raw) - len(raw.lstrip())] + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+
 def main():
     parser = argparse.ArgumentParser(description="plant the mutant table in a copy")
     parser.add_argument("tree")
     parser.add_argument("--skip", default="", help="row ids left out, separated by commas")
+    parser.add_argument("--literal", help="write the new text of this row alone, no selector")
     args = parser.parse_args()
     tree = os.path.realpath(args.tree)
     if tree == draw.ROOT or not os.path.exists(os.path.join(tree, PACKAGE_FILE)):
         raise SystemExit(f"plant: {args.tree} is not a copy of the repository")
+    if args.literal:
+        apply_literal(tree, draw.find_row(draw.read_table(), args.literal))
+        return
     skipped = set(filter(None, args.skip.split(",")))
     rows = [row for row in draw.read_table() if row["id"] not in skipped]
     order = {row["id"]: position for position, row in enumerate(rows)}

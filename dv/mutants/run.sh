@@ -7,7 +7,8 @@
 # once per testbench and variant (cn-gf32, cn-gf64, top-gf32, top-gf64). Each
 # build lists the rows whose lines it elaborates, each row's test runs on every
 # such build of its testbench, and the row is killed when its test fails on
-# one of them. The same tests run first without a selector and must pass.
+# one of them. The same tests run first without a selector and must pass. A
+# row whose note claims equivalence is proved again by prove.sh.
 #
 # Environment: MUT_BUILD (build folder), MUT_JOBS (runs at once), TB_JOBS
 # (compile jobs of a build), MUT_BUILDS (builds to make, all four unless given),
@@ -203,6 +204,23 @@ echo "mutants: $(grep -vc '^none' "$build/jobs.txt") mutant runs and $(grep -c '
 MUT_BUILD=$build xargs -P "$jobs" -L 1 bash "$here/run.sh" job <"$build/jobs.txt" \
   >"$build/logs/runs.log" 2>&1
 cat "$build"/runs/*.result >"$build/results.tsv" 2>/dev/null
+
+# rows noted as equivalent are proved again on every variant that uses their line
+rm -f "$build"/prove/*.result
+for id in $(python3 "$here/draw.py" ids --equivalent); do
+  for name in "${builds[@]}"; do
+    grep -qx "$id" "$build/sites-$name.txt" || continue
+    variant=${name#*-}
+    [[ -f "$build/prove/$id-$variant.result" ]] && continue
+    mkdir -p "$build/prove"
+    if MUT_BUILD=$build bash "$here/prove.sh" "$id" "$variant" >"$build/logs/prove-$id-$variant.log" 2>&1; then
+      echo proved >"$build/prove/$id-$variant.result"
+    else
+      echo "not proved" >"$build/prove/$id-$variant.result"
+    fi
+    echo "mutants: $id on $variant $(cat "$build/prove/$id-$variant.result")"
+  done
+done
 
 echo "mutants: wall time $((SECONDS - started))s"
 record_flag=()
