@@ -125,10 +125,13 @@ line gone     The old text is no longer in its file.
 ============= ===============================================================
 
 A build error or a time-out is never a kill. A survivor gets a new test or an
-equivalence proof, and at most two rows are waived. ``make mutants`` fails
-when a row survives whose note does not begin with ``waived:`` or
-``equivalent:`` followed by the reason, or when a row ends as no-build,
-timeout or error.
+equivalence proof, and at most two rows are waived. The note of a waived row
+begins with ``waived:`` and that of a row proved equivalent with
+``equivalent:``, each followed by the reason. ``prove.sh`` holds the eqy proof
+of every row noted as equivalent, and ``make mutants`` runs it again on each
+variant that uses the line. ``make mutants`` fails when a row survives that is
+neither waived nor proved equivalent, or when a row ends as no-build, timeout
+or error. A row whose line is gone is reported and does not fail the run.
 
 .. csv-table::
    :header-rows: 1
