@@ -3,3 +3,16 @@ ELAB_LINT := tools/gatesyn_lint.sh
 
 # synthesis and timing: top, file list, constraints, output folder
 SYNTH_RUN := tools/synth.sh
+
+# every tool that a make target or CI step calls, by name on PATH
+TOOLS_NEEDED := verilator verilator_coverage slang gatesyn poppy sby yosys
+
+.PHONY: check-tools
+
+check-tools:
+	@missing=0; \
+	for tool in $(TOOLS_NEEDED); do \
+	  if path=$$(command -v $$tool); then echo "$$tool: $$path"; \
+	  else echo "$$tool: not on PATH"; missing=1; fi; \
+	done; \
+	exit $$missing
