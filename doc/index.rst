@@ -10,6 +10,8 @@ GF(32) and GF(64), built for IHP SG13G2 at 96 MHz.
   pipeline, hazards and memories.
 * `Design review <design_review.rst>`_ lists the faults found in the design
   before RTL, their fixes and the tests that cover them.
+* `Verification <verification.rst>`_ gives the coverage figures, their
+  exclusions and the cover points.
 
 The tools and the steps they run are listed in the tools chapter of the
 repository (`Tools <../tools/README.rst>`_).

@@ -26,11 +26,16 @@ TB_DR4_WANTED = $(if $(TESTS),$(filter dr4 dr4:%,$(TESTS)),$(shell grep -s '^dr4
 # names of the tests to run, from the list unless given
 TESTS ?=
 
+# line and branch points of the design and the checkers' cover properties; each run
+# writes its data beside its log
+TB_COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+TB_COVERAGE_SRC := dv/coverage/fk_cov_file.sv dv/coverage/fk_cov_file.cpp
+
 TB_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall -Wno-fatal \
   --top-module fk_tb \
   --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000 -j $(TB_JOBS) \
   -Idv/tb -CFLAGS "-I$(abspath model)" -LDFLAGS "$(abspath $(TB_MODEL_LIB)) -lm" \
-  --MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+  --MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" $(TB_COVERAGE_FLAGS)
 
 .PHONY: test test-top rtlfer tb-build tb-codes
 
@@ -67,10 +72,10 @@ $(TB_MODEL_LIB): $(TB_MODEL_SRC) model/fk_model.h model/fk_chan.h model/fk_core.
 	done
 	ar rcs $@ $(TB_MODEL_SRC:model/%.c=$(TB_DIR)/model/%.o)
 
-$(TB_BIN): $(TB_DEPS) $(TB_MODEL_LIB)
+$(TB_BIN): $(TB_DEPS) $(TB_MODEL_LIB) $(TB_COVERAGE_SRC) dv/coverage/coverage.vlt
 	@mkdir -p $(TB_DIR)
 	verilator $(TB_VERILATOR_FLAGS) -Mdir $(TB_OBJ) -f rtl/fk_$(VARIANT).f -f rtl/fk_check.f \
-	  $(TB_SV) dv/tb/fk_tb_dpi.cpp 2>&1 | tee $(TB_DIR)/build.log
+	  $(TB_SV) dv/tb/fk_tb_dpi.cpp $(TB_COVERAGE_SRC) 2>&1 | tee $(TB_DIR)/build.log
 
 # code tables, committed with the commands that made them
 tb-codes:
@@ -84,3 +89,18 @@ tb-codes:
 	  -o $(TB_CASES)/gf64/stall.json
 	python3 model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/last.shift --seed 3 \
 	  -o $(TB_CASES)/gf64/last.json
+
+# coverage of both builds from the data of their last test runs, which must be newer
+# than the binaries
+COV_DIR := $(BUILD)/coverage
+COV_VARIANTS := gf32 gf64
+cov_build = $(1):$(BUILD)/tb/$(1):$(CN_BUILD)/$(1):$(TB_CASES)/tests_$(1).txt
+
+.PHONY: coverage
+
+coverage:
+	@mkdir -p $(COV_DIR)
+	python3 dv/coverage/coverage.py --out $(COV_DIR) --exclusions dv/coverage/exclusions.txt \
+	  --points dv/coverage/cover_points.txt \
+	  $(foreach v,$(COV_VARIANTS),--build $(call cov_build,$(v))) \
+	  2>&1 | tee $(COV_DIR)/report.txt

@@ -1,0 +1,127 @@
+Verification
+============
+
+The decoder is verified by two testbenches under Verilator: the check-node
+unit testbench (``test-cn``) and the top-level testbench (``test-top``), which
+compares every layer with the C reference model. The bound checkers in
+``rtl/check/`` are compiled into both, with assertions on.
+
+Coverage
+--------
+
+The testbench binaries of both builds are compiled with line, branch and cover
+property points, so the runs of ``make test`` write the coverage data and
+``make coverage`` reads it without a further build. A top-level test writes
+``<test>.dat`` beside its log in ``build/tb/<variant>/logs/``, and the unit
+test writes ``coverage.dat`` in ``build/cn/<variant>/``. The target fails when
+a test of either list has no data newer than its binary, so ``make test``
+must have run on both builds first.
+
+Only the design's files are counted, that is ``rtl/`` without
+``rtl/check/``. A point is one source position, hit when any instance hit it.
+Line points are the simulator's statement blocks, case items and the arms of
+if-else-if chains. Branch points are both arms of every other ``if`` and of
+every conditional operator. Both figures must reach 90 % on each build and on
+the two merged, and the target also fails on a line of data or of the
+simulator's summary that it cannot parse. The annotated sources are written
+to ``build/coverage/annotated/`` and the report to
+``build/coverage/report.txt``.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
+reason. An entry names its source line by text, and a line that opens a
+function excludes the function. An entry that matches no point fails the
+target.
+
+.. list-table:: Coverage from ``make coverage``, SEED = 11
+   :header-rows: 1
+
+   * - Build
+     - Line
+     - Branch
+     - Before exclusions, line / branch
+   * - gf32
+     - 100 % (237 of 237)
+     - 99.6 % (259 of 260)
+     - 95.6 % / 97.4 %
+   * - gf64
+     - 100 % (238 of 238)
+     - 98.9 % (273 of 276)
+     - 95.6 % / 96.8 %
+   * - Merged
+     - 100 % (265 of 265)
+     - 99.0 % (293 of 296)
+     - 96.0 % / 97.0 %
+
+The branches left are the zero read of an address past the end in
+``fk_ram_1r1w`` and ``fk_ram_1p``, which no unit issues, and the else arm of
+the column check in ``fk_ingest_metric_store``.
+
+Cover points
+------------
+
+The cover points of the test plan are ``cover property`` statements in
+``rtl/check/fk_nbldpc_cover.sv``, ``fk_term_valid_cover.sv`` and
+``fk_cn_unit_cover.sv``. They observe the ports, the unit interfaces of the
+top level and the ports of the compressor, so that stage changes inside the
+units leave them in place. The simulator's covergroup queries return no
+figures, so the hits are read from the coverage data. ``make coverage``
+prints the hits of each point per build and merged, and fails on a point
+without hits that ``dv/coverage/cover_points.txt`` does not list as a known
+gap with its reason, or on a point that is missing from the data or from the
+list.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Points
+     - Case
+   * - ``c_m1_tie_inside``, ``c_m1_tie_boundary``
+     - Equal m1 values among the L symbols chosen, and between the L-th
+       symbol and one left out.
+   * - ``c_pair_one_column``, ``c_duplicate_skipped``
+     - A two-deviation candidate whose two m1 minima are in one column, and a
+       candidate skipped as a repeat of an earlier symbol.
+   * - ``c_entry<e>_c<c>``
+     - Entry e of the compressed message taken from candidate c of the
+       priority list, for every pair that the list allows (6 for L = 4, 22
+       for L = 8).
+   * - ``c_theta0_stop_iteration_one``
+     - A frame with theta = 0 on every layer that converges in iteration one.
+   * - ``c_counter_reset_last_layer``
+     - The valid-layer counter, running, reset by the last layer at Imax.
+   * - ``c_saturated_zero_word``, ``c_saturated_mixed``
+     - A decoded frame with every channel value at a rail, all toward the
+       all-zero word or mixed.
+   * - ``c_switch_under_backpressure``
+     - Frames of both code slots in the block while the output is held.
+   * - ``c_stall_0`` to ``c_stall_6``
+     - Issue stall of each length before the first layer of a block row.
+   * - ``c_error_early_tlast``, ``c_error_late_tlast``,
+       ``c_error_invalid_slot``, ``c_error_slot_and_length``
+     - Each kind of frame that is not decoded.
+   * - ``c_ctrl_write_first_beat``, ``c_slot_write_last_status``,
+       ``c_limit_write_tlast``, ``c_error_clear_as_set``,
+       ``c_read_frames_*_counting``
+     - The same-cycle cases of the interface specification, one point for
+       each of the four counters.
+
+Every point is hit on both builds, except these known gaps:
+
+* ``c_stall_2`` on either build, and ``c_stall_1`` and ``c_stall_4`` on
+  gf32 alone, ``c_stall_3`` and ``c_stall_5`` on gf64 alone. The stall at a
+  boundary follows from the shifts, and no code of the test cases gives a
+  two-cycle stall.
+* The same-cycle cases other than ``c_limit_write_tlast``. No test times an
+  APB access to the stream beat that it meets.
+
+Run time
+--------
+
+The coverage points slow the simulation about twofold. The 14 gf32 tests of
+``make test-top``, three at a time, took 31 s of wall time and 40 s of CPU
+time without the points, and 64 s and 84 s with them, on a shared machine.
+The gf32 build took 15 minutes without them and 16 with them, with three
+jobs, and 40 % more CPU time. The branch points of the conditional assigns in
+``fk_xor_permute`` had turned its stage array into a combinational loop and
+the tests' CPU time to 103 s, so ``dv/coverage/coverage.vlt`` has the
+simulator split that array.
