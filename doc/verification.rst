@@ -63,8 +63,8 @@ The cover points of the test plan are ``cover property`` statements in
 ``rtl/check/fk_nbldpc_cover.sv``, ``fk_term_valid_cover.sv`` and
 ``fk_cn_unit_cover.sv``. They observe the ports, the unit interfaces of the
 top level and the ports of the compressor, so that stage changes inside the
-units leave them in place. The simulator's covergroup queries return no
-figures, so the hits are read from the coverage data. ``make coverage``
+units leave them in place. The hits are read from the coverage data, because
+the simulator's ``get_coverage()`` returns zero. ``make coverage``
 prints the hits of each point per build and merged, and fails on a point
 without hits that ``dv/coverage/cover_points.txt`` does not list as a known
 gap with its reason, or on a point that is missing from the data or from the
@@ -105,14 +105,18 @@ list.
      - The same-cycle cases of the interface specification, one point for
        each of the four counters.
 
-Every point is hit on both builds, except these known gaps:
+A point passes on its hits over both builds. The entries ``c_entry3_c6`` to
+``c_entry7_c10`` exist in gf64 alone. The report of ``make coverage`` with
+SEED = 11 shows every point hit on each build it exists in, with these
+exceptions:
 
-* ``c_stall_2`` on either build, and ``c_stall_1`` and ``c_stall_4`` on
-  gf32 alone, ``c_stall_3`` and ``c_stall_5`` on gf64 alone. The stall at a
-  boundary follows from the shifts, and no code of the test cases gives a
-  two-cycle stall.
-* The same-cycle cases other than ``c_limit_write_tlast``. No test times an
-  APB access to the stream beat that it meets.
+* ``c_stall_2`` is hit on neither build, ``c_stall_1`` and ``c_stall_4`` are
+  missed on gf32, and ``c_stall_3`` and ``c_stall_5`` on gf64. The stall at a
+  boundary follows from the code's shifts, and no code of the test cases gives
+  a two-cycle stall. This is a known gap.
+* Of the same-cycle cases only ``c_limit_write_tlast`` is hit. No test times
+  an APB access to the stream beat that it meets, so the other seven are
+  known gaps.
 
 Run time
 --------
