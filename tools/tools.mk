@@ -6,3 +6,16 @@ SYNTH_RUN := tools/synth.sh
 
 # event-driven simulation
 include tools/poppy.mk
+
+# every tool that a make target or CI step calls, by name on PATH
+TOOLS_NEEDED := verilator verilator_coverage slang gatesyn poppy sby yosys
+
+.PHONY: check-tools
+
+check-tools:
+	@missing=0; \
+	for tool in $(TOOLS_NEEDED); do \
+	  if path=$$(command -v $$tool); then echo "$$tool: $$path"; \
+	  else echo "$$tool: not on PATH"; missing=1; fi; \
+	done; \
+	exit $$missing
