@@ -10,60 +10,112 @@ module fk_cn_two_min
     output msg_t               min2_s6
 );
 
-  localparam int unsigned LEVELS = LANE_W;
-  localparam int unsigned LEAVES = 1 << LEVELS;
+  // four-way matches, and an eight-way match at the top for an odd lane width
+  localparam int unsigned LEVELS = LANE_W / 2;
+  localparam int unsigned TOP_W = LANE_W - 2 * (LEVELS - 1);
+  localparam int unsigned LEAVES = 1 << LANE_W;
   localparam int unsigned KEY_W = MSG_W + 1;
+  localparam int unsigned WAYS = 1 << TOP_W;
+
+  function automatic int unsigned ways(int unsigned level);
+    return (level == LEVELS - 1) ? WAYS : 4;
+  endfunction
+
+  // lane index bits below a node of the level
+  function automatic int unsigned span_w(int unsigned level);
+    return 2 * level + ((level == LEVELS - 1) ? TOP_W : 2);
+  endfunction
 
   typedef logic [KEY_W-1:0] key_t;
-  typedef msg_t [LEVELS-1:0] lost_t;
+  typedef key_t [LEVELS-1:0] runner_t;
 
-  key_t  [LEAVES-1:0] key;
-  lane_t [LEAVES-1:0] pos;
-  lost_t [LEAVES-1:0] lost;
-  lost_t              lost_s5;
-  lost_t              rest;
+  msg_t    [LEAVES-1:0] value;
+  logic    [LEAVES-1:0] live;
+  lane_t   [LEAVES-1:0] leaf;
+  runner_t [LEAVES-1:0] runner;
+  runner_t              runner_s5;
+  key_t    [LEVELS-1:0] rest;
 
-  // first stage, a winner tree over the lanes
+  // first stage, a tree of matches over the lanes
   always_comb begin
-    // disabled lanes and padding take a key above every enabled lane
-    for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
-      key[leaf]  = '1;
-      pos[leaf]  = lane_t'(leaf);
-      lost[leaf] = '1;
+    for (int unsigned slot = 0; slot < LEAVES; slot++) begin
+      value[slot]  = '1;
+      live[slot]   = 1'b0;
+      leaf[slot]   = lane_t'(slot);
+      runner[slot] = '1;
     end
     for (int unsigned lane = 0; lane < NB_MAX; lane++) begin
-      if (lane_en_s4[lane]) begin
-        key[lane] = {1'b0, v2c_s4[lane]};
-      end
+      value[lane] = v2c_s4[lane];
+      live[lane]  = lane_en_s4[lane];
     end
 
-    // each winner keeps the losers it met, a tie keeps the lower lanes
+    // Enabled lanes are always the lowest ones, so a group is live exactly
+    // when its first lane is enabled, and a higher group that is not live
+    // ranks behind a lower one. The enables then meet each compare at its
+    // output instead of at the leaves. A runner-up carries its live flag as
+    // the top key bit into the second stage.
     for (int unsigned level = 0; level < LEVELS; level++) begin
-      for (int unsigned node = 0; node < (LEAVES >> (level + 1)); node++) begin
-        if (key[2*node+1] < key[2*node]) begin
-          lost[node]        = lost[2*node+1];
-          lost[node][level] = key[2*node][MSG_W-1:0];
-          key[node]         = key[2*node+1];
-          pos[node]         = pos[2*node+1];
-        end else begin
-          lost[node]        = lost[2*node];
-          lost[node][level] = key[2*node+1][MSG_W-1:0];
-          key[node]         = key[2*node];
-          pos[node]         = pos[2*node];
+      for (int unsigned node = 0; node < (LEAVES >> span_w(level)); node++) begin
+        logic    [WAYS-1:0][WAYS-1:0] ahead;
+        logic    [WAYS-1:0]           first;
+        logic    [WAYS-1:0]           second;
+        msg_t                         best;
+        key_t                         next;
+        lane_t                        best_leaf;
+        runner_t                      best_runner;
+        int unsigned                  base;
+
+        // a smaller value ranks ahead, a tie keeps the lower lane
+        base  = ways(level) * node;
+        ahead = '0;
+        for (int unsigned low = 0; low < ways(level); low++) begin
+          for (int unsigned high = low + 1; high < ways(level); high++) begin
+            ahead[low][high] = !live[base+high] || value[base+low] <= value[base+high];
+            ahead[high][low] = !ahead[low][high];
+          end
         end
+
+        // rank 0 and rank 1 of the match, one-hot
+        first  = '0;
+        second = '0;
+        for (int unsigned child = 0; child < ways(level); child++) begin
+          logic [WAYS-1:0] behind;
+          for (int unsigned other = 0; other < WAYS; other++) begin
+            behind[other] = ahead[other][child];
+          end
+          first[child]  = behind == '0;
+          second[child] = $onehot(behind);
+        end
+
+        best        = '0;
+        next        = '0;
+        best_leaf   = '0;
+        best_runner = '0;
+        for (int unsigned child = 0; child < ways(level); child++) begin
+          best        = best | ({MSG_W{first[child]}} & value[base+child]);
+          best_leaf   = best_leaf | ({LANE_W{first[child]}} & leaf[base+child]);
+          best_runner = best_runner | ({$bits(runner_t){first[child]}} & runner[base+child]);
+          next        = next | ({KEY_W{second[child]}} & {!live[base+child], value[base+child]});
+        end
+        best_runner[level] = next;
+
+        value[node]  = best;
+        live[node]   = live[base];
+        leaf[node]   = best_leaf;
+        runner[node] = best_runner;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    min1_s5 <= key[0][MSG_W-1:0];
-    pos_s5  <= pos[0];
-    lost_s5 <= lost[0];
+    min1_s5   <= value[0];
+    pos_s5    <= leaf[0];
+    runner_s5 <= runner[0];
   end
 
-  // second stage, the least of the winner's losers
+  // second stage, the least runner-up along the winner's path
   always_comb begin
-    rest = lost_s5;
+    rest = runner_s5;
     for (int unsigned span = 1; span < LEVELS; span = 2 * span) begin
       for (int unsigned node = 0; node + span < LEVELS; node = node + 2 * span) begin
         if (rest[node+span] < rest[node]) begin
@@ -74,7 +126,7 @@ module fk_cn_two_min
   end
 
   always_ff @(posedge clk) begin
-    min2_s6 <= rest[0];
+    min2_s6 <= rest[0][MSG_W-1:0];
   end
 
 endmodule
