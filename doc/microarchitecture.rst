@@ -93,17 +93,47 @@ S0 never stalls. Signal names end in the stage in which they are valid.
      - theta, layer validity against the current decisions, 2-MF first stage.
    * - S5
      - 2-MF second stage. L-MF ranking: pairwise compares of the m1 values
-       and a count of the symbols ahead of each.
+       and partial counts of the symbols ahead of each.
    * - S6
-     - L-MF selection of the L symbols of rank 0 to L - 1.
+     - L-MF ranks and selection of the L symbols of rank 0 to L - 1.
+       Compressor candidates: pair symbols, legality and duplicate tests.
    * - S7
-     - Compressor and z*. CN store write and the observation point.
+     - Compressor entry slots and m1 look-up, z*. CN store write and the
+       observation point.
    * - S8
      - New C2V, update, D2N. A posteriori write at the end of S8 and the
        observation point.
    * - S9, S10
      - Hard decision written to the decision array at the end of S9 (gf32) or
        S10 (gf64).
+
+Check-node unit
+---------------
+
+The 2-MF finds, for each nonzero symbol, the least V2C value over the enabled
+lanes (m1), its lane and the second least value (m2). S4 runs a tree of
+matches over the lanes: four-way matches, and an eight-way match at the top
+where the lane index has an odd number of bits (gf32). Every match compares
+all pairs of its inputs at once and passes on its winner, together with the
+runner-up of every match on the winner's path. A smaller value ranks ahead,
+and a tie goes to the lower lane. The
+enabled lanes are always the lowest ones, so a group of lanes is live exactly
+when its first lane is enabled, and the enables enter each compare at its
+output. S5 takes the least runner-up on the winner's path as m2.
+
+The L-MF ranks a symbol by the number of symbols ahead of it by (m1, symbol),
+saturated at L. S5 compares all pairs and counts the symbols ahead in four
+ranges of the field, each count saturated at L. S6 adds the four counts and
+selects the symbols of rank 0 to L - 1.
+
+The compressor builds its candidate list in S6 from the selected symbols: the
+pair symbols, their legality (distinct lanes) and the tests against earlier
+candidates, registered as one valid flag per candidate. Because the L-MF
+symbols are distinct and nonzero, two single symbols never repeat each other,
+nor do two pairs with a common member, nor a pair and one of its members, and
+those tests are not built. S7 counts the entry slot
+of each valid candidate, looks up m1 of the pair symbols and drives the store
+write.
 
 Inter-unit signals
 ------------------

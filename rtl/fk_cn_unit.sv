@@ -75,22 +75,22 @@ module fk_cn_unit
   end
 
   // L smallest symbols
-  sym_t  [L-1:0] beta_s7;
-  msg_t  [L-1:0] beta_min1_s7;
-  lane_t [L-1:0] beta_pos_s7;
-  msg_t  [L-1:0] beta_min2_s7;
-  msg_t  [Q-1:1] min1_s7;
+  sym_t  [L-1:0] beta_s6;
+  msg_t  [L-1:0] beta_min1_s6;
+  lane_t [L-1:0] beta_pos_s6;
+  msg_t  [L-1:0] beta_min2_s6;
+  msg_t  [Q-1:1] min1_s6;
 
   fk_cn_lmin u_lmin (
       .clk         (clk),
       .min1_s5     (min1_s5),
       .pos_s5      (pos_s5),
       .min2_s6     (min2_s6),
-      .beta_s7     (beta_s7),
-      .beta_min1_s7(beta_min1_s7),
-      .beta_pos_s7 (beta_pos_s7),
-      .beta_min2_s7(beta_min2_s7),
-      .min1_s7     (min1_s7)
+      .beta_s6     (beta_s6),
+      .beta_min1_s6(beta_min1_s6),
+      .beta_pos_s6 (beta_pos_s6),
+      .beta_min2_s6(beta_min2_s6),
+      .min1_s6     (min1_s6)
   );
 
   // compressed message
@@ -102,16 +102,17 @@ module fk_cn_unit
   sym_t  [NB_MAX-1:0] zstar_s7;
 
   fk_cn_compress u_compress (
-      .beta     (beta_s7),
-      .beta_min1(beta_min1_s7),
-      .beta_pos (beta_pos_s7),
-      .beta_min2(beta_min2_s7),
-      .min1     (min1_s7),
-      .sym      (sym_s7),
-      .intr     (intr_s7),
-      .extr     (extr_s7),
-      .pos_a    (pos_a_s7),
-      .pos_b    (pos_b_s7)
+      .clk         (clk),
+      .beta_s6     (beta_s6),
+      .beta_min1_s6(beta_min1_s6),
+      .beta_pos_s6 (beta_pos_s6),
+      .beta_min2_s6(beta_min2_s6),
+      .min1_s6     (min1_s6),
+      .sym_s7      (sym_s7),
+      .intr_s7     (intr_s7),
+      .extr_s7     (extr_s7),
+      .pos_a_s7    (pos_a_s7),
+      .pos_b_s7    (pos_b_s7)
   );
 
   always_comb begin
