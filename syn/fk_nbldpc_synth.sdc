@@ -1,6 +1,13 @@
 # timing of the synthesized netlist, before placement
 source [file join [file dirname [info script]] fk_nbldpc.sdc]
 
+# margin for layout
+
+# Synthesis trades spare time for area and would leave the layout estimate
+# with almost no slack. One nanosecond of the period is held back as setup
+# uncertainty so that a path that meets here has that much left for layout.
+set_clock_uncertainty -setup 1.0 [get_clocks clk]
+
 # exceptions
 
 # The internal reset reaches every register unbuffered until placement builds
