@@ -57,7 +57,8 @@ $(BUILD)/elab/%/lint.txt: $(RTL_SOURCES) $(ELAB_LINT)
 synth: $(VARIANTS:%=$(BUILD)/synth/%/summary.txt)
 	@for summary in $^; do grep -q '^setup: met$$' $$summary || { echo "$$summary: setup missed"; exit 1; }; done
 
+# The synthesis list is made in the output folder from the simulation list.
 $(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
-	$(SYNTH_RUN) $(TOP) rtl/fk_$*_syn.f syn/fk_nbldpc_synth.sdc $(@D)
+	$(SYNTH_RUN) $(TOP) rtl/fk_$*.f syn/fk_nbldpc_synth.sdc $(@D)
 
 test: test-cn test-top model-test

@@ -2,24 +2,33 @@
 set -euo pipefail
 
 top=$1
-list=$2
+sim_list=$2
 sdc=$3
 out=$4
 threads=${SYNTH_THREADS:-8}
 time_limit=${SYNTH_TIME_LIMIT:-3600}
 
 mkdir -p "$out"
-rm -f "$out"/{run.json,log.txt,results.txt,estimate.txt,paths.txt,endpoints.txt} \
+list=$out/$(basename "$sim_list" .f)_syn.f
+rm -f "$list" "$out"/{run.json,log.txt,results.txt,estimate.txt,paths.txt,endpoints.txt} \
   "$out"/{cells.txt,memories.txt,self_check.txt,clocks.txt,summary.txt,"$top".v}
 
 faults=()
 
-# the synthesis list must be the simulation list with the macro wrappers swapped in
-sim_list=${list/_syn.f/.f}
-if [[ $sim_list == "$list" || ! -f $sim_list ]]; then
-  faults+=("no simulation list beside $list")
-elif ! diff -q <(sed -e 's#_macro\.sv$#.sv#' "$list") "$sim_list" >/dev/null; then
-  faults+=("$list differs from $sim_list in more than the RAM wrappers")
+# the synthesis list is the simulation list with each RAM wrapper swapped for
+# the macro version beside it
+swapped=()
+if [[ ! -s $sim_list ]]; then
+  faults+=("no simulation list $sim_list")
+else
+  while read -r line || [[ -n $line ]]; do
+    if [[ $line == *.sv && -f ${line%.sv}_macro.sv ]]; then
+      line=${line%.sv}_macro.sv
+      swapped+=("$(basename "$line" .sv)")
+    fi
+    printf '%s\n' "$line"
+  done <"$sim_list" >"$list"
+  [[ ${#swapped[@]} -gt 0 ]] || faults+=("no RAM wrapper with a macro version in $sim_list")
 fi
 
 # run from the repository root because the file lists name paths from there
@@ -92,7 +101,8 @@ macros=$(awk '$NF ~ /^RM_IHPSG13_/ { printf "%s%s x %s", sep, $1, $NF; sep = ", 
 macro_area=$(awk '$NF ~ /^RM_IHPSG13_/ { sum += $2 } END { printf "%.0f", sum }' "$out/cells.txt")
 proof=$(awk '/^self-check/ { print $2 }' "$out/self_check.txt")
 
-# latest paths by the estimate of the layout, all kinds together
+# latest paths after repair, by the estimate of the layout, all kinds together;
+# the estimate holds at most four paths of each kind
 estimate_paths=$(awk '
   /^Path from / {
     line = $0
@@ -101,16 +111,19 @@ estimate_paths=$(awk '
     split(ends[1], points, " to ")
     printf "%s\t%s\t%s\n", $NF, points[1], points[2]
   }
-' "$out/estimate.txt" | sort -g -k1,1 | head -n 3 |
+' "$out/estimate.txt" | sort -g -k1,1 | head -n 10 |
   awk -F '\t' '{ printf "  %d. slack %s ns, from %s to %s\n", NR, $1, $2, $3 }')
 [[ -n $estimate_paths ]] || { echo "$list: no path in the estimate report" >&2; exit 1; }
 
-# worst endpoints of the netlist as written
+# worst endpoints of the netlist as written, before repair
 netlist_paths=$(awk '
   /^Endpoint / { end = $2; sub(/,$/, "", end); slack = $4 }
   /^Startpoint / { start = $2; sub(/,$/, "", start); n++; printf "  %d. slack %s ns, from %s to %s\n", n, slack, start, end }
 ' "$out/paths.txt")
-[[ -n $netlist_paths ]] || { echo "$list: no path in the path report" >&2; exit 1; }
+if [[ $(wc -l <<<"$netlist_paths") -lt 10 ]]; then
+  echo "$list: fewer than ten paths in the path report" >&2
+  exit 1
+fi
 
 # a clock missed by far makes the build aim at a longer period
 if grep -q 'FLOW-042' "$out/log.txt"; then
@@ -127,23 +140,23 @@ else
 fi
 
 {
-  echo "design: $top, $list"
+  echo "design: $top, $sim_list with ${swapped[*]} as macros ($list)"
   awk '{ printf "clock: %s, %.3f ns (%.1f MHz)\n", $1, $2, 1000 / $2 }' "$out/clocks.txt"
   echo "corner: slow (1.08 V, 125 C), constraints $sdc"
   echo "setup: $verdict"
   echo "built for: $aim"
-  echo "worst setup slack, layout estimate: $layout_slack ns"
-  echo "worst setup slack, netlist as written (ideal clock, before repair): $ideal_slack ns (total negative $ideal_tns ns)"
+  echo "worst setup slack before repair, netlist as written (ideal clock, wires by fan-out): $ideal_slack ns (total negative $ideal_tns ns)"
+  echo "worst setup slack after repair, layout estimate (buffers, wires, clock tree, port buffers): $layout_slack ns"
   echo "worst hold slack: not reported, hold is not timed before clock tree synthesis"
   echo "cells: $cells ($registers registers)"
   echo "area: $area um^2, of which macros $macro_area um^2"
   echo "macros: ${macros:-none}"
-  echo "critical path, layout estimate:$(head -n 1 <<<"$estimate_paths" | cut -d, -f2-)"
-  echo "critical path, netlist as written:$(head -n 1 <<<"$netlist_paths" | cut -d, -f2-)"
-  echo "latest paths, layout estimate:"
-  echo "$estimate_paths"
-  echo "worst endpoints, netlist as written:"
+  echo "critical path before repair:$(head -n 1 <<<"$netlist_paths" | cut -d, -f2-)"
+  echo "critical path after repair:$(head -n 1 <<<"$estimate_paths" | cut -d, -f2-)"
+  echo "ten worst endpoints before repair, netlist as written:"
   echo "$netlist_paths"
+  echo "ten latest paths after repair, layout estimate (at most four of each kind, port or register to port or register):"
+  echo "$estimate_paths"
   echo "self-check: $proof"
   echo "run time: $seconds s on $threads threads, peak memory $memory"
 } >"$out/summary.txt"

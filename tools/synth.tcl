@@ -40,7 +40,7 @@ synthesize
 write_netlist $out/$top.v
 report_results > $out/results.txt
 report_estimate -path_count 4 > $out/estimate.txt
-report_checks -path_count 3 > $out/paths.txt
+report_checks -path_count 10 > $out/paths.txt
 report_checks -path_count 50 -format end > $out/endpoints.txt
 report_cell_usage -flat > $out/cells.txt
 report_memories > $out/memories.txt
