@@ -125,6 +125,18 @@ if [[ $(wc -l <<<"$netlist_paths") -lt 10 ]]; then
   exit 1
 fi
 
+# the margin held back for layout, as setup uncertainty in the constraints
+margins=$(awk '$1 == "set_clock_uncertainty" && $2 == "-setup" { print $3 }' "$sdc")
+if [[ -z $margins ]]; then
+  margin=0
+elif [[ $margins =~ ^[0-9]+(\.[0-9]+)?$ ]]; then
+  margin=$margins
+else
+  echo "$list: setup uncertainty in $sdc not understood: $margins" >&2
+  exit 1
+fi
+clock_slack=$(awk -v slack="$layout_slack" -v margin="$margin" 'BEGIN { printf "%.3f", slack + margin }')
+
 # a clock missed by far makes the build aim at a longer period
 if grep -q 'FLOW-042' "$out/log.txt"; then
   aim="a longer period than the clock, which is missed by over 15 percent"
@@ -132,11 +144,17 @@ else
   aim="the clock as given"
 fi
 
-# the verdict follows the estimate, which the netlist was built for
-if awk -v slack="$layout_slack" 'BEGIN { exit !(slack < 0) }'; then
+# the verdict follows the estimate, which the netlist was built for, against
+# the clock itself; the margin for layout is reported beside it
+if awk -v slack="$clock_slack" 'BEGIN { exit !(slack < 0) }'; then
   verdict=missed
 else
   verdict=met
+fi
+if awk -v slack="$layout_slack" 'BEGIN { exit !(slack < 0) }'; then
+  margin_verdict="missed by $(awk -v slack="$layout_slack" 'BEGIN { printf "%.3f", -slack }') ns"
+else
+  margin_verdict=met
 fi
 
 {
@@ -144,9 +162,11 @@ fi
   awk '{ printf "clock: %s, %.3f ns (%.1f MHz)\n", $1, $2, 1000 / $2 }' "$out/clocks.txt"
   echo "corner: slow (1.08 V, 125 C), constraints $sdc"
   echo "setup: $verdict"
+  echo "layout margin: $margin ns held back as setup uncertainty, $margin_verdict"
   echo "built for: $aim"
+  echo "slacks below: with the layout margin held back, unless said otherwise"
   echo "worst setup slack before repair, netlist as written (ideal clock, wires by fan-out): $ideal_slack ns (total negative $ideal_tns ns)"
-  echo "worst setup slack after repair, layout estimate (buffers, wires, clock tree, port buffers): $layout_slack ns"
+  echo "worst setup slack after repair, layout estimate (buffers, wires, clock tree, port buffers): $layout_slack ns, $clock_slack ns against the clock itself"
   echo "worst hold slack: not reported, hold is not timed before clock tree synthesis"
   echo "cells: $cells ($registers registers)"
   echo "area: $area um^2, of which macros $macro_area um^2"
