@@ -4,3 +4,4 @@ rtl/check/fk_cn_unit_check.sv
 rtl/check/fk_vn_lane_check.sv
 rtl/check/fk_llr_update_check.sv
 rtl/check/fk_term_out_check.sv
+rtl/check/fk_nbldpc_check.sv
