@@ -167,48 +167,62 @@ module fk_tb;
   int cn_checked;
   int llr_checked;
   int beats_checked;
+  bit corners_on;
+  int corners[4][2];
+  int apb_back_to_back;
+  bit apb_prev_done;
 
   // apb driver
 
-  // Each transfer ends with an idle cycle. Back-to-back transfers put two nonblocking
-  // assignments to psel in one time step, and the simulator committed them out of order.
+  // The driver changes its signals 1 ps after the clock edge with blocking assignments.
+  // Back-to-back transfers with nonblocking assignments put two updates of psel in one
+  // time step, and the simulator committed them out of order.
+  longint apb_last_cycle;
+
+  task automatic apb_align();
+    if (($time - CLK_HALF_PS) % (2 * CLK_HALF_PS) == 0) #1;
+  endtask
+
+  // one transfer, starting its setup phase in the current cycle; reads drive pstrb low
+  task automatic apb_transfer(input bit write, input int addr, input int data,
+                              input logic [3:0] strb, output int rdata, output bit err);
+    apb_align();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr[APB_ADDR_W-1:0];
+    pwdata = data;
+    pstrb = write ? strb : 4'h0;
+    @(posedge clk);
+    #1 penable = 1'b1;
+    do @(posedge clk); while (!pready);
+    apb_last_cycle = cycle;
+    rdata = prdata;
+    err = pslverr;
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
   task automatic apb_write(input int addr, input int data, output bit err);
     apb_write_strb(addr, data, 4'hf, err);
   endtask
 
   task automatic apb_write_strb(input int addr, input int data, input logic [3:0] strb,
                                 output bit err);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b1;
-    paddr <= addr[APB_ADDR_W-1:0];
-    pwdata <= data;
-    pstrb <= strb;
-    @(posedge clk);
-    penable <= 1'b1;
-    @(posedge clk);
-    while (!pready) @(posedge clk);
-    err = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-    @(posedge clk);
+    int unused;
+    apb_transfer(1'b1, addr, data, strb, unused, err);
   endtask
 
   task automatic apb_read(input int addr, output int data, output bit err);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-    paddr <= addr[APB_ADDR_W-1:0];
-    @(posedge clk);
-    penable <= 1'b1;
-    @(posedge clk);
-    while (!pready) @(posedge clk);
-    data = prdata;
-    err  = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
-    @(posedge clk);
+    apb_transfer(1'b0, addr, 0, 4'h0, data, err);
+  endtask
+
+  // read with pwdata set to a value that a write would take
+  task automatic apb_read_carrying(input int addr, input int wdata, output int data,
+                                   output bit err);
+    apb_transfer(1'b0, addr, wdata, 4'h0, data, err);
   endtask
 
   task automatic reg_write(input int addr, input int data);
@@ -314,6 +328,8 @@ module fk_tb;
     end else if (src_wait > 0) begin
       src_wait--;
       source_idle();
+    end else if (src_frame.hold_beat == src_beat && cycle < src_frame.hold_until) begin
+      source_idle();
     end else if (dv_rand(100) < src_gap_pct) begin
       source_idle();
     end else begin
@@ -345,12 +361,22 @@ module fk_tb;
 
   int sink_ready_pct;
 
+  // held mode: tready high only in cycle sink_pulse_at
+  bit sink_held;
+  longint sink_pulse_at;
+
   initial begin
     m_axis_tready  = 1'b0;
     sink_ready_pct = 100;
+    sink_held = 1'b0;
+    sink_pulse_at = -1;
     forever begin
       @(posedge clk);
-      m_axis_tready <= dv_rand(100) < sink_ready_pct;
+      if (sink_held) begin
+        m_axis_tready <= cycle + 1 == sink_pulse_at;
+      end else begin
+        m_axis_tready <= dv_rand(100) < sink_ready_pct;
+      end
     end
   end
 
@@ -436,6 +462,24 @@ module fk_tb;
              previous.index,
              previous.index + 1
              ));
+      end
+    end
+  endfunction
+
+  // check-node corner cases in the model's layers, by iteration 0 and later
+  function automatic void count_corners(tb_frame fr);
+    int flags;
+    int m;
+    m = fr.mb * int'(Z);
+    for (int k = 0; k < fr.layers; k++) begin
+      flags = dv_model_corner(fr.handle, k, fr.nb);
+      if (flags < 0) begin
+        fail($sformatf("frame=%0d model trace does not rebuild the CN message of layer %0d",
+                       fr.index, k));
+        return;
+      end
+      for (int b = 0; b < 4; b++) begin
+        if (flags[b]) corners[b][k>=m]++;
       end
     end
   endfunction
@@ -540,6 +584,7 @@ module fk_tb;
                iters
                ));
         end
+        if (corners_on) count_corners(fr);
         frames_decoded++;
       end
     end
@@ -785,6 +830,44 @@ module fk_tb;
     return fr;
   endfunction
 
+  // frame and layer index of a write at an observation point, checked for layer order and
+  // for the cycle the schedule gives; null when the write cannot be compared
+  function automatic tb_frame observed_frame(int tag, int layer, int stage, string point,
+                                             output int k);
+    tb_frame fr;
+    longint when;
+    k = -1;
+    fr = frame_of_tag(tag, point);
+    if (fr == null) begin
+      return null;
+    end
+    k = (stage == int'(STAGE_CN_WRITE)) ? fr.cn_next : fr.llr_next;
+    if (layer != k) begin
+      mismatch(fr, k, -1, {point, " layer"}, k, layer);
+      k = layer;
+    end
+    if (stage == int'(STAGE_CN_WRITE)) begin
+      fr.cn_next = k + 1;
+    end else begin
+      fr.llr_next = k + 1;
+    end
+    if (k >= fr.layers) begin
+      fail($sformatf(
+           "frame=%0d extra %s write of layer %0d, model stops at %0d",
+           fr.index,
+           point,
+           k,
+           fr.layers - 1
+           ));
+      return null;
+    end
+    when = fr.t_last + START_DELAY + dv_model_offset(fr.handle, k) + stage;
+    if (cycle != when) begin
+      mismatch(fr, k, -1, {point, " write cycle - T_L"}, when - fr.t_last, cycle - fr.t_last);
+    end
+    return fr;
+  endfunction
+
   // CN store write of every live layer
   function automatic void watch_cn();
     cn_write_t w;
@@ -797,36 +880,19 @@ module fk_tb;
     int pos_a[8];
     int pos_b[8];
     int zstar[32];
-    longint when;
     w = u_dut.cn_all_write_s7;
     if (!w.valid) begin
       return;
     end
-    fr = frame_of_tag(int'(w.tag), "CN");
+    fr = observed_frame(int'(w.tag), int'(w.layer), int'(STAGE_CN_WRITE), "CN", k);
     if (fr == null) begin
       return;
     end
-    k = fr.cn_next;
-    if (int'(w.layer) != k) begin
-      mismatch(fr, k, -1, "CN layer", k, w.layer);
-      k = int'(w.layer);
-    end
-    if (k >= fr.layers) begin
-      fail($sformatf(
-           "frame=%0d extra CN write of layer %0d, model stops at %0d", fr.index, k, fr.layers - 1
-           ));
-      fr.cn_next = k + 1;
-      return;
-    end
-    fr.cn_next = k + 1;
     cn_checked++;
     if (k == int'(Z)) begin
       fr.seen_gap = int'(cycle - fr.cn_cycle_last);
     end
     fr.cn_cycle_last = cycle;
-    when = fr.t_last + START_DELAY + dv_model_offset(fr.handle, k) + STAGE_CN_WRITE;
-    if (cycle != when)
-      mismatch(fr, k, -1, "CN write cycle - T_L", when - fr.t_last, cycle - fr.t_last);
     if (int'(w.cn_row) != k % (fr.mb * int'(Z))) begin
       mismatch(fr, k, -1, "cn_row", k % (fr.mb * int'(Z)), w.cn_row);
     end
@@ -859,33 +925,16 @@ module fk_tb;
     int addr;
     int zref;
     int llr[64];
-    longint when;
     logic [NB_MAX-1:0] lanes;
     w = u_dut.llr_term_write_s8;
     if (!w.valid) begin
       return;
     end
-    fr = frame_of_tag(int'(w.tag), "LLR");
+    fr = observed_frame(int'(w.tag), int'(w.layer), int'(STAGE_LLR_WRITE), "LLR", k);
     if (fr == null) begin
       return;
     end
-    k = fr.llr_next;
-    if (int'(w.layer) != k) begin
-      mismatch(fr, k, -1, "LLR layer", k, w.layer);
-      k = int'(w.layer);
-    end
-    if (k >= fr.layers) begin
-      fail($sformatf(
-           "frame=%0d extra LLR write of layer %0d, model stops at %0d", fr.index, k, fr.layers - 1
-           ));
-      fr.llr_next = k + 1;
-      return;
-    end
-    fr.llr_next = k + 1;
     llr_checked++;
-    when = fr.t_last + START_DELAY + dv_model_offset(fr.handle, k) + STAGE_LLR_WRITE;
-    if (cycle != when)
-      mismatch(fr, k, -1, "LLR write cycle - T_L", when - fr.t_last, cycle - fr.t_last);
     lanes = '0;
     for (int j = 0; j < fr.nb; j++) begin
       lanes[j] = 1'b1;
@@ -923,6 +972,13 @@ module fk_tb;
     worst_formula = 0;
     busy_terms = 0;
     limit_same_cycle = 0;
+    corners_on = 1'b0;
+    apb_back_to_back = 0;
+    apb_prev_done = 1'b0;
+    for (int b = 0; b < 4; b++) begin
+      corners[b][0] = 0;
+      corners[b][1] = 0;
+    end
     scoreboard_reset();
     forever begin
       @(posedge clk);
@@ -931,12 +987,8 @@ module fk_tb;
                  rst_n, psel, penable, pwrite, paddr, pready, pslverr, s_axis_tvalid,
                  s_axis_tready, s_axis_tlast, m_axis_tvalid, m_axis_tready, m_axis_tlast);
       end
-      // the cycle in which rst_n falls is left out, as ports may be flop outputs with a
-      // synchronous clear on the internal reset
       if (!rst_n) begin
-        if (rst_low_seen) begin
-          check_closed();
-        end
+        check_closed();
         scoreboard_reset();
         rst_low_seen = 1'b1;
       end else begin
@@ -944,6 +996,8 @@ module fk_tb;
           check_closed();
         end
         rst_low_seen = 1'b0;
+        apb_back_to_back += psel && !penable && apb_prev_done;
+        apb_prev_done = psel && penable && pready;
         error_set_now = '0;
         tlast_now = 1'b0;
         watch_input();

@@ -10,6 +10,10 @@
 #include "fk_chan.h"
 #include "fk_model.h"
 
+extern "C" {
+#include "fk_core.h"
+}
+
 namespace {
 
 struct Frame {
@@ -31,6 +35,43 @@ struct Runs {
 };
 std::map<int, Runs> runs;
 
+fk_field_t field;
+
+// weak channel value for the x-domain difference d of symbol n, so that the
+// delta-domain value of h_n d on first touch is the weight
+void weaken(Frame &frame, int n, int d, int weight) {
+  int x = frame.x[n];
+  if (variant_q == 32) {
+    for (int k = 0; k < 5; k++) {
+      if ((d >> k) & 1) {
+        frame.chan[n * 5 + k] = ((x >> k) & 1) ? -weight : weight;
+      }
+    }
+  } else {
+    frame.chan[n * 64 + (x ^ d)] = 63 - weight;
+  }
+}
+
+// an x-domain difference of symbol n whose delta symbol h_n d is not in used;
+// gf32 takes single bits, so one weight gives one delta value
+int pick_difference(int code, int n, std::vector<int> &used, std::mt19937 &local) {
+  int q = variant_q;
+  int h = fk_chan_code_mult(code, n);
+  int start = static_cast<int>(local() % static_cast<uint32_t>(q - 1));
+  for (int i = 0; i < q - 1; i++) {
+    int d = 1 + (start + i) % (q - 1);
+    if (q == 32 && (d & (d - 1)) != 0) continue;
+    int e = field.mul[h][d];
+    bool taken = false;
+    for (int u : used) taken |= u == e;
+    if (!taken) {
+      used.push_back(e);
+      return d;
+    }
+  }
+  return 0;
+}
+
 Frame *find_frame(int id) {
   auto it = frames.find(id);
   return it == frames.end() ? nullptr : &it->second;
@@ -44,6 +85,7 @@ void dv_init(int q, int seed) {
   variant_q = q;
   rng.seed(static_cast<uint32_t>(seed));
   fk_model_init(q);
+  fk_field_init(&field, q);
   for (auto &entry : frames) {
     if (entry.second.handle >= 0) {
       fk_model_free(entry.second.handle);
@@ -296,6 +338,149 @@ int dv_model_run(int handle, int k, int which) {
     return -1;
   }
   return which == 0 ? it->second.valid[k] : it->second.theta_only[k];
+}
+
+
+// Random codeword, noiseless channel with weak values placed so that layers 0 to 4 of
+// block row 0 reach the check-node corner cases on first touch. Pattern 0 aims at ties
+// among the m1 values, pattern 1 at two of the L smallest in one lane. Every other
+// symbol gets one or two weak differences with probability one third.
+int dv_frame_corner(int code, int pattern, int seed) {
+  Frame frame;
+  std::mt19937 local(static_cast<uint32_t>(seed));
+  frame.code = code;
+  frame.handle = -1;
+  frame.x.assign(FK_N_CAP, 0);
+  frame.chan.assign(FK_CHAN_LEN_CAP, 0);
+  fk_chan_random_codeword(code, seed, frame.x.data());
+  fk_chan_clean(code, frame.x.data(), frame.chan.data());
+  int z = fk_chan_code_z(code);
+  int nb = fk_chan_code_nb(code);
+  int n_total = fk_chan_code_n(code);
+  std::vector<bool> touched(n_total, false);
+
+  // per layer: weights of lane 0, 1, ...; a lane with several weights holds them all
+  std::vector<std::vector<std::vector<int>>> recipes;
+  if (pattern == 0) {
+    recipes.push_back({{4}, {4}, {4}, {4}, {4}, {4}, {4}, {4}});
+    recipes.push_back({{2}, {3}, {9}});
+    recipes.push_back({{2}, {4}, {4}, {4}, {4}, {4}, {4}, {4}, {4}, {4}});
+    recipes.push_back({{5}, {3}, {5}, {3}, {5}});
+    recipes.push_back({{6}, {7}, {6}, {7}});
+  } else {
+    recipes.push_back({{2, 5, 6}, {9}});
+    recipes.push_back({{4, 4}, {4}, {4}});
+    recipes.push_back({{7}, {3, 3, 8}, {3}});
+    recipes.push_back({{10}, {12}, {2, 11}});
+    recipes.push_back({{5, 5, 5}, {5, 5}});
+  }
+  for (size_t r = 0; r < recipes.size(); r++) {
+    int row = static_cast<int>(r);
+    std::vector<int> used;
+    for (size_t j = 0; j < recipes[r].size(); j++) {
+      int lane = static_cast<int>(j);
+      if (lane >= nb) break;
+      int n = lane * z + (row + fk_chan_code_shift(code, 0, lane)) % z;
+      touched[n] = true;
+      int weights = static_cast<int>(recipes[r][j].size());
+      for (int w = 0; w < weights; w++) {
+        int d = pick_difference(code, n, used, local);
+        if (d != 0) weaken(frame, n, d, recipes[r][j][w]);
+      }
+    }
+  }
+
+  for (int n = 0; n < n_total; n++) {
+    if (touched[n] || local() % 3 != 0) continue;
+    std::vector<int> used;
+    int count = 1 + static_cast<int>(local() % 2);
+    for (int i = 0; i < count; i++) {
+      int d = pick_difference(code, n, used, local);
+      if (d != 0) weaken(frame, n, d, 1 + static_cast<int>(local() % 12));
+    }
+  }
+  int id = next_frame++;
+  frames[id] = std::move(frame);
+  return id;
+}
+
+// Check-node corner cases of layer k, from the model's trace. The CN input is rebuilt as
+// Q'_j = L_new,j - R_new,j, which never saturates, and checked by running the check node
+// on it again. Returns -1 if that does not give the model's message, and otherwise bit 0
+// for two of beta_1 to beta_L with equal m1, bit 1 for m1 of beta_L equal to that of the
+// next symbol, bit 2 for a two-deviation candidate with p_k = p_l, bit 3 for an m1 among
+// the L smallest reached by two lanes.
+int dv_model_corner(int handle, int k, int nb) {
+  int q = variant_q;
+  int l = field.l;
+  fk_msg_t msg;
+  std::memset(&msg, 0, sizeof(msg));
+  fk_model_cn(handle, k, &msg.theta, msg.sym, msg.intr, msg.extr, msg.pos_a, msg.pos_b,
+              msg.zstar);
+  int qs[FK_NB_CAP][FK_Q_CAP];
+  int zref[FK_NB_CAP];
+  int llr[FK_Q_CAP];
+  int r[FK_Q_CAP];
+  for (int j = 0; j < nb; j++) {
+    int addr;
+    fk_model_llr(handle, k, j, &addr, &zref[j], llr);
+    fk_c2v_core(&field, &msg, j, r);
+    int qprime[FK_Q_CAP];
+    for (int a = 0; a < q; a++) {
+      qprime[a] = llr[a] - r[a];
+      if (qprime[a] < 0 || qprime[a] > 63) return -1;
+    }
+    if (qprime[zref[j]] != 0) return -1;
+    for (int e = 0; e < q; e++) qs[j][e] = (3 * qprime[e ^ zref[j]] + 2) >> 2;
+  }
+  fk_msg_t again;
+  fk_cn_core(&field, nb, (const int(*)[FK_Q_CAP])qs, zref, &again);
+  if (again.theta != msg.theta) return -1;
+  for (int i = 0; i < l; i++) {
+    if (again.sym[i] != msg.sym[i] || again.intr[i] != msg.intr[i] ||
+        again.extr[i] != msg.extr[i] || again.pos_a[i] != msg.pos_a[i] ||
+        again.pos_b[i] != msg.pos_b[i]) {
+      return -1;
+    }
+  }
+
+  int m1[FK_Q_CAP];
+  int pos[FK_Q_CAP];
+  int lanes_at_m1[FK_Q_CAP];
+  for (int e = 1; e < q; e++) {
+    m1[e] = qs[0][e];
+    pos[e] = 0;
+    for (int j = 1; j < nb; j++) {
+      if (qs[j][e] < m1[e]) {
+        m1[e] = qs[j][e];
+        pos[e] = j;
+      }
+    }
+    lanes_at_m1[e] = 0;
+    for (int j = 0; j < nb; j++) lanes_at_m1[e] += qs[j][e] == m1[e];
+  }
+  int beta[FK_L_CAP + 2];
+  bool taken[FK_Q_CAP] = {false};
+  for (int rank = 1; rank <= l + 1; rank++) {
+    int pick = -1;
+    for (int e = 1; e < q; e++) {
+      if (!taken[e] && (pick < 0 || m1[e] < m1[pick])) pick = e;
+    }
+    taken[pick] = true;
+    beta[rank] = pick;
+  }
+  int flags = 0;
+  for (int a = 1; a <= l; a++) {
+    for (int b = a + 1; b <= l; b++) {
+      if (m1[beta[a]] == m1[beta[b]]) flags |= 1;
+    }
+    if (lanes_at_m1[beta[a]] > 1) flags |= 8;
+  }
+  if (m1[beta[l]] == m1[beta[l + 1]]) flags |= 2;
+  // two-deviation candidates (2, 1), and for L = 8 also (3, 1) and (3, 2)
+  if (pos[beta[2]] == pos[beta[1]]) flags |= 4;
+  if (l == 8 && (pos[beta[3]] == pos[beta[1]] || pos[beta[3]] == pos[beta[2]])) flags |= 4;
+  return flags;
 }
 
 }

@@ -31,6 +31,16 @@ package fk_tb_pkg;
     int pattern,
     int seed
   );
+  import "DPI-C" function int dv_frame_corner(
+    int code,
+    int pattern,
+    int seed
+  );
+  import "DPI-C" function int dv_model_corner(
+    int handle,
+    int k,
+    int nb
+  );
   import "DPI-C" function int dv_model_scan(
     int handle,
     int nb,
@@ -96,6 +106,12 @@ package fk_tb_pkg;
 
   localparam int N_CAP = 1008;
 
+  // check-node corner cases, bits of dv_model_corner
+  localparam int CORNER_TIE = 0;
+  localparam int CORNER_EDGE = 1;
+  localparam int CORNER_COLUMN = 2;
+  localparam int CORNER_LANES = 3;
+
   // code parameters
   typedef enum int {
     CODE_Q = 0,
@@ -124,6 +140,8 @@ package fk_tb_pkg;
     int slot;
     int send_beats;
     int pre_gap;
+    int hold_beat;
+    longint hold_until;
 
     // sampled by the input monitor
     int index;
@@ -175,6 +193,8 @@ package fk_tb_pkg;
       slot = frame_slot;
       send_beats = dv_code_param(code, CODE_BEATS);
       pre_gap = 0;
+      hold_beat = -1;
+      hold_until = 0;
       handle = -1;
       layers = 0;
       cn_next = 0;

@@ -161,6 +161,7 @@ task automatic test_fer();
   int ebn0_mdb;
   int frame_errors;
   int symbol_errors;
+  int iterations;
   string ebn0_text;
   if (!$value$plusargs("FRAMES=%d", frames)) frames = 100;
   if (!$value$plusargs("EBN0=%s", ebn0_text)) ebn0_text = (Q == 32) ? "4.0" : "1.5";
@@ -177,13 +178,17 @@ task automatic test_fer();
   wait_idle();
   frame_errors  = 0;
   symbol_errors = 0;
+  iterations = 0;
   foreach (done_q[i]) begin
     frame_errors += done_q[i].rx_errors != 0;
     symbol_errors += done_q[i].rx_errors;
+    iterations += done_q[i].iters;
   end
-  $display("FER %s ebn0=%s frames=%0d frame_errors=%0d symbol_errors=%0d fer=%0.4f",
-           Q == 32 ? "gf32" : "gf64", ebn0_text, done_q.size(), frame_errors, symbol_errors,
-           real'(frame_errors) / real'(done_q.size()));
+  $display(
+      "FER %s ebn0=%s frames=%0d frame_errors=%0d symbol_errors=%0d fer=%0.4f mismatches=%0d iterations_per_frame=%0.2f worst_latency=%0d",
+      Q == 32 ? "gf32" : "gf64", ebn0_text, done_q.size(), frame_errors, symbol_errors,
+      real'(frame_errors) / real'(done_q.size()), errors,
+      real'(iterations) / real'(done_q.size()), worst_latency);
 endtask
 
 // frame from a chosen channel seed
@@ -484,26 +489,41 @@ task automatic test_apb();
   write_limits(int'(IMAX_DEFAULT), int'(TAU_DEFAULT));
 endtask
 
-// reset at the given point; an APB write and a first beat meet the first cycle after it
+// reset at the given point, falling between clock edges with a GEOM write waiting in its
+// access phase; the write and a first beat meet the first cycle after reset
 task automatic reset_at_release(input int small_code, input int full_code);
   bit err;
   int waited;
+  int gap;
   src_q.delete();
-  rst_n <= 1'b0;
+  apb_align();
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = 1'b1;
+  paddr = APB_ADDR_W'(slot_addr(0, 'h4));
+  pwdata = code_geom(small_code);
+  pstrb = 4'hf;
+  @(posedge clk);
+  #1 penable = 1'b1;
+  #(CLK_HALF_PS) rst_n = 1'b0;
+  #1;
+  if (s_axis_tready || m_axis_tvalid || pready) begin
+    fail($sformatf("1 ps after rst_n fell: s_axis_tready=%b m_axis_tvalid=%b pready=%b",
+                   s_axis_tready, m_axis_tvalid, pready));
+  end
   repeat (4) @(posedge clk);
+  gap = src_gap_pct;
+  src_gap_pct = 0;
   src_early = 1'b1;
   send(new_frame(full_code, 1, KIND_JUNK, 0));
-  psel <= 1'b1;
-  penable <= 1'b0;
-  pwrite <= 1'b1;
-  paddr <= APB_ADDR_W'(slot_addr(0, 'h4));
-  pwdata <= code_geom(small_code);
-  pstrb <= 4'hf;
   @(posedge clk);
-  rst_n   <= 1'b1;
-  penable <= 1'b1;
+  #1 rst_n = 1'b1;
+
+  // first cycle after reset
   @(posedge clk);
   if (pready) fail("pready high in the first cycle after reset");
+  if (!s_axis_tvalid) fail("test setup: no input beat in the first cycle after reset");
+  src_gap_pct = gap;
   waited = 0;
   while (!pready && waited < 8) begin
     @(posedge clk);
@@ -511,9 +531,10 @@ task automatic reset_at_release(input int small_code, input int full_code);
   end
   if (!pready) fail("APB access in the first cycle after reset never completed");
   err = pslverr;
-  psel <= 1'b0;
-  penable <= 1'b0;
-  pwrite <= 1'b0;
+  #1;
+  psel = 1'b0;
+  penable = 1'b0;
+  pwrite = 1'b0;
   @(posedge clk);
   src_early = 1'b0;
   last_progress = cycle;
