@@ -169,6 +169,7 @@ module fk_tb;
   int beats_checked;
   bit corners_on;
   int corners[4][2];
+  int corners_built[4];
   int apb_back_to_back;
   bit apb_prev_done;
 
@@ -480,6 +481,7 @@ module fk_tb;
       end
       for (int b = 0; b < 4; b++) begin
         if (flags[b]) corners[b][k>=m]++;
+        if (flags[b] && fr.built && k < 5) corners_built[b]++;
       end
     end
   endfunction
@@ -978,6 +980,7 @@ module fk_tb;
     for (int b = 0; b < 4; b++) begin
       corners[b][0] = 0;
       corners[b][1] = 0;
+      corners_built[b] = 0;
     end
     scoreboard_reset();
     forever begin

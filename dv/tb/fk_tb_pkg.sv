@@ -142,6 +142,7 @@ package fk_tb_pkg;
     int pre_gap;
     int hold_beat;
     longint hold_until;
+    bit built;
 
     // sampled by the input monitor
     int index;
@@ -195,6 +196,7 @@ package fk_tb_pkg;
       pre_gap = 0;
       hold_beat = -1;
       hold_until = 0;
+      built = 1'b0;
       handle = -1;
       layers = 0;
       cn_next = 0;

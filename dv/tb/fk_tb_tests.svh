@@ -970,6 +970,409 @@ task automatic test_dr8();
   end
 endtask
 
+// frames built to reach a check-node corner case on first touch, and noisy frames for the
+// later iterations; the model's layers are scanned for the case
+task automatic corner_frames(input int pattern);
+  int small_code;
+  int full_code;
+  tb_frame fr;
+  small_code = load_code("small");
+  full_code  = load_code("full");
+  configure_slot(0, full_code);
+  configure_slot(1, small_code);
+  corners_on = 1'b1;
+  src_gap_pct = 10;
+  sink_ready_pct = 70;
+  for (int f = 0; f < 3; f++) begin
+    fr = new(dv_frame_corner(full_code, pattern, dv_rand(1 << 30)), full_code, 0);
+    fr.built = 1'b1;
+    frame_by_id[fr.id] = fr;
+    send(fr);
+    fr = new(dv_frame_corner(small_code, pattern, dv_rand(1 << 30)), small_code, 1);
+    fr.built = 1'b1;
+    frame_by_id[fr.id] = fr;
+    send(fr);
+  end
+  send_batch(full_code, 0, KIND_AWGN, (Q == 32) ? 3000 : 1000, 2);
+  send_batch(small_code, 1, KIND_AWGN, (Q == 32) ? 2500 : 750, 2);
+  wait_idle();
+  $display(
+      "RESULT %s layers in iteration 0 and later: equal m1 among the L smallest %0d %0d, equal m1 at rank L %0d %0d, two of the L smallest in one lane %0d %0d, m1 on two lanes %0d %0d",
+      test_name, corners[CORNER_TIE][0], corners[CORNER_TIE][1], corners[CORNER_EDGE][0],
+      corners[CORNER_EDGE][1], corners[CORNER_COLUMN][0], corners[CORNER_COLUMN][1],
+      corners[CORNER_LANES][0], corners[CORNER_LANES][1]);
+  $display(
+      "RESULT %s built layers 0 to 4: equal m1 among the L smallest %0d, equal m1 at rank L %0d, two of the L smallest in one lane %0d",
+      test_name, corners_built[CORNER_TIE], corners_built[CORNER_EDGE],
+      corners_built[CORNER_COLUMN]);
+endtask
+
+task automatic test_ties();
+  corner_frames(0);
+  if (corners_built[CORNER_TIE] == 0) begin
+    fail("no built layer with equal m1 among the L smallest");
+  end
+  if (corners_built[CORNER_EDGE] == 0) begin
+    fail("no built layer with equal m1 on both sides of rank L");
+  end
+  if (corners[CORNER_TIE][1] == 0) begin
+    fail("no later layer with equal m1 among the L smallest");
+  end
+endtask
+
+task automatic test_column();
+  corner_frames(1);
+  if (corners_built[CORNER_COLUMN] == 0) begin
+    fail("no built layer with an illegal two-deviation candidate");
+  end
+  if (corners[CORNER_COLUMN][1] == 0) begin
+    fail("no later layer with an illegal two-deviation candidate");
+  end
+endtask
+
+// a frame that the source holds before one beat until the test lets it go
+function automatic tb_frame held_frame(int code, int slot, int beats, int hold_beat);
+  tb_frame fr;
+  fr = new_frame(code, slot, KIND_CLEAN, 0);
+  fr.send_beats = beats;
+  fr.hold_beat = hold_beat;
+  fr.hold_until = 64'h7fff_ffff_ffff_ffff;
+  send(fr);
+  return fr;
+endfunction
+
+task automatic wait_held(input tb_frame fr);
+  do @(posedge clk); while (!(src_frame == fr && src_beat == fr.hold_beat && !s_axis_tvalid));
+endtask
+
+// a transfer whose access phase is the cycle in which the held beat is driven
+task automatic transfer_with_beat(input tb_frame fr, input bit write, input int addr,
+                                  input int data, output int rdata, output bit err);
+  @(posedge clk);
+  fr.hold_until = cycle + 1;
+  apb_transfer(write, addr, data, 4'hf, rdata, err);
+endtask
+
+// held sink: output beats one by one until a status beat waits
+task automatic step_to_status();
+  forever begin
+    @(posedge clk);
+    if (m_axis_tvalid && m_axis_tlast) return;
+    if (m_axis_tvalid) begin
+      sink_pulse_at = cycle + 2;
+      repeat (2) @(posedge clk);
+    end
+  end
+endtask
+
+// a transfer whose access phase is the cycle in which the waiting status beat is taken
+task automatic transfer_with_status(input bit write, input int addr, input int data,
+                                    output int rdata, output bit err);
+  sink_pulse_at = cycle + 2;
+  apb_transfer(write, addr, data, 4'hf, rdata, err);
+endtask
+
+function automatic void expect_same_cycle(string what, longint port_cycle);
+  if (apb_last_cycle != port_cycle) begin
+    fail($sformatf("test setup: %s: access phase in cycle %0d, port event in cycle %0d", what,
+                   apb_last_cycle, port_cycle));
+  end
+endfunction
+
+function automatic void expect_response(string what, bit err, bit want);
+  if (err != want) fail($sformatf("%s: PSLVERR %0d, expected %0d", what, err, want));
+endfunction
+
+// a frame on a VALID slot, its status beat held, VALID cleared while it is busy
+task automatic busy_frame_at_status(input int code, output tb_frame fr);
+  int base;
+  bit err;
+  sink_held = 1'b1;
+  sink_pulse_at = -1;
+  base = in_count;
+  fr = new_frame(code, 0, KIND_CLEAN, 0);
+  send(fr);
+  while (in_count == base) @(posedge clk);
+  reg_write(slot_addr(0, 0), 0);
+  step_to_status();
+endtask
+
+// requests that meet in one cycle
+task automatic test_samecycle();
+  int small_code;
+  int beats;
+  int value;
+  int count_before;
+  bit err;
+  tb_frame fr;
+  small_code = load_code("small");
+  beats = dv_code_param(small_code, CODE_BEATS);
+  src_gap_pct = 0;
+  sink_ready_pct = 100;
+  configure_slot(0, small_code);
+  configure_slot(1, small_code);
+  reg_write(slot_addr(1, 0), 0);
+
+  // CTRL write of 1 with a first beat: the beat sees the slot not VALID
+  fr = held_frame(small_code, 1, beats, 0);
+  wait_held(fr);
+  transfer_with_beat(fr, 1'b1, slot_addr(1, 0), 1, value, err);
+  wait_idle();
+  expect_same_cycle("CTRL 1 with a first beat", fr.t_first);
+  expect_response("CTRL 1 with a first beat", err, 1'b0);
+  if (!fr.err_slot || fr.err_len) fail("frame with a CTRL write of 1 on its first beat: flags");
+  expect_register("CTRL after 1 with a first beat", slot_addr(1, 0), 1);
+
+  // CTRL write of 0 with a first beat: the beat sees VALID, the frame is decoded
+  sink_held = 1'b1;
+  sink_pulse_at = -1;
+  fr = held_frame(small_code, 1, beats, 0);
+  wait_held(fr);
+  transfer_with_beat(fr, 1'b1, slot_addr(1, 0), 0, value, err);
+  expect_same_cycle("CTRL 0 with a first beat", fr.t_first);
+  expect_response("CTRL 0 with a first beat", err, 1'b0);
+  expect_register("CTRL while the frame is in", slot_addr(1, 0), 'h100);
+  sink_held = 1'b0;
+  wait_idle();
+  if (!fr.decoded) fail("frame with a CTRL write of 0 on its first beat not decoded");
+  expect_register("CTRL after 0 with a first beat", slot_addr(1, 0), 0);
+
+  // GEOM write with the status beat that ends the busy period: refused, then taken
+  busy_frame_at_status(small_code, fr);
+  transfer_with_status(1'b1, slot_addr(0, 'h4), 4 | (int'(MB_MAX) << 8), value, err);
+  expect_same_cycle("GEOM with the last status beat", fr.t_status);
+  expect_response("GEOM with the last status beat", err, 1'b1);
+  expect_register("GEOM after the refused write", slot_addr(0, 'h4), code_geom(small_code));
+  apb_write(slot_addr(0, 'h4), 4 | (int'(MB_MAX) << 8), err);
+  expect_response("GEOM after the busy period", err, 1'b0);
+  expect_register("GEOM written after the busy period", slot_addr(0, 'h4),
+                  4 | (int'(MB_MAX) << 8));
+  sink_held = 1'b0;
+  wait_idle();
+
+  // CTRL write of 1 with the status beat that ends the busy period
+  configure_slot(0, small_code);
+  busy_frame_at_status(small_code, fr);
+  transfer_with_status(1'b1, slot_addr(0, 0), 1, value, err);
+  expect_same_cycle("CTRL 1 with the last status beat", fr.t_status);
+  expect_response("CTRL 1 with the last status beat", err, 1'b1);
+  expect_register("CTRL after the refused write", slot_addr(0, 0), 0);
+  apb_write(slot_addr(0, 0), 1, err);
+  expect_response("CTRL 1 after the busy period", err, 1'b0);
+  sink_held = 1'b0;
+  wait_idle();
+  expect_register("CTRL after the busy period", slot_addr(0, 0), 1);
+
+  // FRAMES_OUT read with a status beat: the old count
+  sink_held = 1'b1;
+  sink_pulse_at = -1;
+  send(new_frame(small_code, 0, KIND_CLEAN, 0));
+  step_to_status();
+  count_before = out_count;
+  transfer_with_status(1'b0, ADDR_FRAMES_OUT, 0, value, err);
+  expect_same_cycle("FRAMES_OUT read with a status beat", done_q[done_q.size()-1].t_status);
+  if (value != count_before) fail($sformatf("FRAMES_OUT read with a status beat: %0d, expected %0d",
+                                      value, count_before));
+  sink_held = 1'b0;
+  wait_idle();
+
+  // ERROR cleared with an ERR_LEN flag being set: ERR_SLOT clears, ERR_LEN stays
+  expect_register("ERROR before", ADDR_ERROR, 2);
+  fr = held_frame(small_code, 0, 2, 1);
+  wait_held(fr);
+  transfer_with_beat(fr, 1'b1, ADDR_ERROR, 3, value, err);
+  expect_same_cycle("ERROR clear with ERR_LEN set", fr.t_last);
+  expect_response("ERROR clear with ERR_LEN set", err, 1'b0);
+  wait_idle();
+  expect_register("ERROR after a clear with ERR_LEN set", ADDR_ERROR, 1);
+
+  // the same flag, set and cleared in one cycle
+  fr = held_frame(small_code, 0, 2, 1);
+  wait_held(fr);
+  transfer_with_beat(fr, 1'b1, ADDR_ERROR, 1, value, err);
+  expect_same_cycle("ERROR clear of the flag being set", fr.t_last);
+  wait_idle();
+  expect_register("ERROR after a clear of the flag being set", ADDR_ERROR, 1);
+
+  // ERR_SLOT set with both flags cleared, FRAMES_IN read with a tlast
+  reg_write(ADDR_ERROR, 3);
+  reg_write(slot_addr(1, 0), 0);
+  fr = held_frame(small_code, 1, beats, beats - 1);
+  wait_held(fr);
+  transfer_with_beat(fr, 1'b1, ADDR_ERROR, 3, value, err);
+  expect_same_cycle("ERROR clear with ERR_SLOT set", fr.t_last);
+  wait_idle();
+  expect_register("ERROR after a clear with ERR_SLOT set", ADDR_ERROR, 2);
+  count_before = start_count;
+  fr = held_frame(small_code, 0, beats, beats - 1);
+  wait_held(fr);
+  transfer_with_beat(fr, 1'b0, ADDR_FRAMES_IN, 0, value, err);
+  expect_same_cycle("FRAMES_IN read with a tlast", fr.t_last);
+  if (value != count_before) fail($sformatf("FRAMES_IN read with a tlast: %0d, expected %0d",
+                                      value, count_before));
+  wait_idle();
+endtask
+
+// reads carry write data and refused writes carry legal values; nothing may change
+int quiet_shift[2][4][32];
+int quiet_mult[2][N_CAP];
+
+task automatic quiet_read(input string name, input int addr, input int want, input int wdata);
+  int value;
+  bit err;
+  apb_read_carrying(addr, wdata, value, err);
+  if (err || value != want) begin
+    fail($sformatf("read %s at 0x%04h: 0x%0h PSLVERR %0d, expected 0x%0h", name, addr, value,
+                   err, want));
+  end
+endtask
+
+task automatic quiet_refused(input string name, input int addr, input int data,
+                             input logic [3:0] strb);
+  bit err;
+  apb_write_strb(addr, data, strb, err);
+  if (!err) begin
+    fail($sformatf("write %s at 0x%04h data=0x%0h strb=%h accepted, expected PSLVERR", name, addr,
+                   data, strb));
+  end
+endtask
+
+task automatic quiet_readback();
+  check_registers();
+  for (int slot = 0; slot < 2; slot++) begin
+    for (int b = 0; b < 4; b++) begin
+      for (int j = 0; j < int'(NB_MAX); j++) begin
+        quiet_read("SHIFT", shift_addr(slot, b, j), quiet_shift[slot][b][j], 0);
+      end
+    end
+    for (int n = 0; n < int'(N_MAX); n++) begin
+      quiet_read("MULT", mult_addr(slot, n), quiet_mult[slot][n], 0);
+    end
+  end
+endtask
+
+task automatic test_apbquiet();
+  int small_code;
+  int nb;
+  int mb;
+  int other;
+  int globals[9];
+  int count_before;
+  small_code = load_code("small");
+  nb = dv_code_param(small_code, CODE_NB);
+  mb = dv_code_param(small_code, CODE_MB);
+
+  // every table entry of both slots, then the small code on slot 0
+  for (int slot = 0; slot < 2; slot++) begin
+    for (int b = 0; b < 4; b++) begin
+      for (int j = 0; j < int'(NB_MAX); j++) begin
+        quiet_shift[slot][b][j] = dv_rand(int'(Z));
+        reg_write(shift_addr(slot, b, j), quiet_shift[slot][b][j]);
+      end
+    end
+    for (int n = 0; n < int'(N_MAX); n++) begin
+      quiet_mult[slot][n] = 1 + dv_rand(int'(Q) - 1);
+      reg_write(mult_addr(slot, n), quiet_mult[slot][n]);
+    end
+  end
+  configure_slot(0, small_code);
+  for (int b = 0; b < mb; b++) begin
+    for (int j = 0; j < nb; j++) quiet_shift[0][b][j] = dv_code_shift(small_code, b, j);
+  end
+  for (int n = 0; n < nb * int'(Z); n++) quiet_mult[0][n] = dv_code_mult(small_code, n);
+  reg_write(slot_addr(1, 'h4), 5 | (int'(MB_MIN) << 8));
+  write_limits(5, int'(Z) + 3);
+
+  // nonzero counters and both ERROR flags
+  send_batch(small_code, 0, KIND_CLEAN, 0, 2);
+  send_length(small_code, 0, KIND_CLEAN, 0, 3);
+  send_length(small_code, 1, KIND_CLEAN, 0, code_of_slot_beats(1));
+  wait_idle();
+  count_before = apb_back_to_back;
+  quiet_readback();
+
+  // global registers
+  globals = '{'h0, 'h4, ADDR_IMAX, ADDR_TAU, ADDR_ERROR, ADDR_FRAMES_IN, ADDR_FRAMES_OUT,
+              ADDR_FRAMES_CONV, ADDR_FRAMES_ERR};
+  foreach (globals[i]) begin
+    int want;
+    int data;
+    reg_read(globals[i], want);
+    data = (globals[i] == ADDR_IMAX) ? 1 + imax_reg % 15 :
+        (globals[i] == ADDR_TAU) ? 1 + tau_reg % int'(M_MAX) :
+        (globals[i] == ADDR_ERROR) ? 3 : 1;
+    quiet_read("global", globals[i], want, data);
+    quiet_refused("strobe low", globals[i], data, 4'he);
+    quiet_refused("strobe low", globals[i], data, 4'h7);
+    quiet_refused("no strobe", globals[i], data, 4'h0);
+    quiet_read("global", globals[i], want, ~data);
+  end
+  quiet_refused("RO ID", 'h0, 0, 4'hf);
+  quiet_refused("RO PARAM", 'h4, 0, 4'hf);
+  quiet_refused("RO FRAMES_IN", ADDR_FRAMES_IN, 0, 4'hf);
+  quiet_refused("RO FRAMES_OUT", ADDR_FRAMES_OUT, 0, 4'hf);
+  quiet_refused("RO FRAMES_CONV", ADDR_FRAMES_CONV, 0, 4'hf);
+  quiet_refused("RO FRAMES_ERR", ADDR_FRAMES_ERR, 0, 4'hf);
+  quiet_refused("IMAX 0", ADDR_IMAX, 0, 4'hf);
+  quiet_refused("IMAX 16", ADDR_IMAX, 16, 4'hf);
+  quiet_refused("IMAX reserved", ADDR_IMAX, 'h10 | (1 + imax_reg % 15), 4'hf);
+  quiet_refused("TAU 0", ADDR_TAU, 0, 4'hf);
+  quiet_refused("TAU over M max", ADDR_TAU, int'(M_MAX) + 1, 4'hf);
+  quiet_refused("TAU reserved", ADDR_TAU, 'h1_0000 | 1, 4'hf);
+  quiet_refused("ERROR reserved", ADDR_ERROR, 'h7, 4'hf);
+  quiet_refused("unmapped", 'h24, 1, 4'hf);
+  quiet_refused("unmapped", 'h1ffc, 1, 4'hf);
+
+  // slot registers: VALID slot 0, slot 1 not VALID
+  other = 4 | (int'(MB_MAX) << 8);
+  quiet_read("CTRL[0]", slot_addr(0, 0), 1, 0);
+  quiet_read("CTRL[1]", slot_addr(1, 0), 0, 1);
+  quiet_refused("CTRL[0] 0 strobe low", slot_addr(0, 0), 0, 4'he);
+  quiet_refused("CTRL[0] 1 while VALID", slot_addr(0, 0), 1, 4'hf);
+  quiet_refused("CTRL[0] reserved", slot_addr(0, 0), 'h100, 4'hf);
+  quiet_refused("CTRL[1] 1 strobe low", slot_addr(1, 0), 1, 4'hb);
+  quiet_refused("CTRL[1] reserved", slot_addr(1, 0), 'h3, 4'hf);
+  quiet_refused("CTRL[1] BUSY", slot_addr(1, 0), 'h101, 4'hf);
+  quiet_read("GEOM[0]", slot_addr(0, 'h4), code_geom(small_code), other);
+  quiet_read("GEOM[1]", slot_addr(1, 'h4), 5 | (int'(MB_MIN) << 8), other);
+  quiet_refused("GEOM[0] while VALID", slot_addr(0, 'h4), other, 4'hf);
+  quiet_refused("GEOM[1] strobe low", slot_addr(1, 'h4), other, 4'hd);
+  quiet_refused("GEOM[1] Nb high", slot_addr(1, 'h4), (int'(NB_MAX) + 1) | (int'(MB_MAX) << 8),
+                4'hf);
+  quiet_refused("GEOM[1] reserved", slot_addr(1, 'h4), other | 'h800, 4'hf);
+  for (int slot = 0; slot < 2; slot++) begin
+    for (int b = 0; b < 4; b++) begin
+      for (int j = 0; j < 32; j++) begin
+        other = (quiet_shift[slot][b][j % int'(NB_MAX)] + 1) % int'(Z);
+        if (j >= int'(NB_MAX)) begin
+          quiet_refused("SHIFT unmapped", shift_addr(slot, b, j), other, 4'hf);
+          continue;
+        end
+        quiet_read("SHIFT", shift_addr(slot, b, j), quiet_shift[slot][b][j], other);
+        if (slot == 0) quiet_refused("SHIFT while VALID", shift_addr(slot, b, j), other, 4'hf);
+        quiet_refused("SHIFT strobe low", shift_addr(slot, b, j), other, 4'h7);
+        quiet_refused("SHIFT Z", shift_addr(slot, b, j), int'(Z), 4'hf);
+      end
+    end
+    for (int n = 0; n < 1024; n++) begin
+      other = quiet_mult[slot][n % int'(N_MAX)] % (int'(Q) - 1) + 1;
+      if (n >= int'(N_MAX)) begin
+        if (n % 8 == 0) quiet_refused("MULT unmapped", mult_addr(slot, n), other, 4'hf);
+        continue;
+      end
+      quiet_read("MULT", mult_addr(slot, n), quiet_mult[slot][n], other);
+      if (slot == 0) quiet_refused("MULT while VALID", mult_addr(slot, n), other, 4'hf);
+      quiet_refused("MULT strobe low", mult_addr(slot, n), other, 4'he);
+      quiet_refused("MULT 0", mult_addr(slot, n), 0, 4'hf);
+    end
+  end
+
+  // everything read back
+  quiet_readback();
+  $display("RESULT %s back-to-back transfers: %0d", test_name, apb_back_to_back - count_before);
+  if (apb_back_to_back == count_before) fail("test setup: no back-to-back APB transfers");
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -988,6 +1391,10 @@ task automatic run_test(input string name);
     "dr1": test_dr1();
     "dr4": test_dr4();
     "dr8": test_dr8();
+    "ties": test_ties();
+    "column": test_column();
+    "samecycle": test_samecycle();
+    "apbquiet": test_apbquiet();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
