@@ -10,3 +10,4 @@ rtl/check/fk_out_order_check.sv
 rtl/check/fk_nbldpc_cover.sv
 rtl/check/fk_cn_unit_cover.sv
 rtl/check/fk_term_valid_cover.sv
+rtl/check/fk_nbldpc_check.sv
