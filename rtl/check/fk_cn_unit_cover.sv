@@ -180,8 +180,8 @@ bind fk_cn_unit fk_cn_unit_cover u_cn_unit_cover (
     .clk        (clk),
     .rst_n      (rst_n),
     .write_valid(cn_all_write_s7.valid),
-    .beta       (u_compress.beta),
-    .beta_min1  (u_compress.beta_min1),
-    .beta_pos   (u_compress.beta_pos),
-    .min1       (u_compress.min1)
+    .beta       (u_compress.beta_s7),
+    .beta_min1  (u_compress.beta_min1_s7),
+    .beta_pos   (u_compress.beta_pos_s7),
+    .min1       (u_compress.min1_s7)
 );
