@@ -120,7 +120,9 @@ extrinsic value E and two lane positions (pa, pb):
   and pa = pb = p_k. It is always legal.
 * the two-deviation candidate (k, l), k > l, has symbol beta_k + beta_l,
   I = m1_k, E = m1(beta_k + beta_l), pa = p_k and pb = p_l. It is legal only
-  if p_k differs from p_l.
+  if p_k differs from p_l. E follows the modified trellis min-max decoder
+  paper (Section II-B) and is taken from m1 even where p(beta_k + beta_l) is
+  p_k or p_l, so that lane then receives a value from its own input.
 
 The candidates are listed in priority order:
 
@@ -182,6 +184,10 @@ LLR update and hard decision
 For every lane j, with R_new,j the recovery of the new message:
 
     L_new,j(a) = min(127, Q'_j(a) + R_new,j(a))
+
+Q'_j is at most 63 and R_new,j at most 47, so a write-back is at most 110 and
+the clamp never acts. The channel clamp at 127 does not change any V2C value
+either, because Q' saturates at 63 first.
 
 L_new,j is written back as the a posteriori LLR of n_j. The hard decision of
 n_j is z_j if L_new,j(z_j) is minimal, and otherwise the smallest a at which
@@ -267,20 +273,26 @@ above, with the gf32 input at a scale of 1.
    * - Width of Q' and of the a posteriori LLR
      - Q' of 7 bits with the CN input min(63, (3 Q' + 2) >> 2). gf32: FER
        equal to the frame at scale 1 with 7-bit and with 8-bit a posteriori
-       LLRs, and at scale 3 with 8-bit a posteriori LLRs. gf64 with Q' of 7 bits, the CN input clipped at 95
-       (wider than a message, as a bound) and 8-bit a posteriori LLRs:
-       1.40 dB against 1.44 dB.
+       LLRs, and at scale 3 with 8-bit a posteriori LLRs. gf64 with Q' of
+       7 bits, the CN input clipped at 95 (wider than a message, as a bound)
+       and 8-bit a posteriori LLRs: 1.40 dB against 1.44 dB.
      - Q' of 6 bits, a posteriori of 7 bits, as before
    * - Rounding of the 0.75 scale
      - (3 Q') >> 2, (3 Q' + 2) >> 2 and (3 Q' + 3) >> 2. gf32,
        scale 1: 0.284 and 0.014, 0.111 and 0.005, 0.097 and 0.005. gf64:
        0.150 and 0.004, 0.139 and 0.004, 0.119 and 0.003.
      - (3 Q' + 2) >> 2, as before
+   * - E of a two-deviation entry taken from m2 where p(beta_k + beta_l) is
+       p_k or p_l
+     - gf32, scale 3, 4.125 to 4.5 dB: 0.260, 0.091, 0.018 and 0.0035
+       against 0.274, 0.088, 0.0165 and 0.0015 (2,000 frames). gf64 at
+       1.25 dB: 0.145 against 0.157 (1,000 frames).
+     - m1, as the paper gives it
 
-The constant c moves every symbol outside S_L at once, and the error rate
-rises steeply with it in both directions. Q' above 63 does not change gf32
-decoding in these runs, because the check node keeps the minimum over 29
-lanes. The gf32 input scale matters for the same reason: the small values that
+The constant c moves every symbol outside S_L at once. At a gf32 input scale
+of 1, and on gf64 in both directions, the error rate rises steeply with it.
+Q' above 63 does not change gf32 decoding in these runs, because the check
+node keeps the minimum over 29 lanes. The gf32 input scale matters for the same reason: the small values that
 the minimum selects need a fine step, and above a scale of 4 the clamp at 31
 costs more than the finer step gains.
 

@@ -150,7 +150,9 @@ alone.
      - Code slot taken from ``s_axis_tuser``.
    * - 17
      - CONVERGED
-     - Decoding stopped by the valid-layer counter.
+     - Decoding stopped by the valid-layer counter. The decisions satisfy
+       every check when the effective tau is M. With a smaller TAU the
+       counter can stop on decisions that still fail a check.
    * - 18
      - ERR_LEN
      - tlast came early or late against the code's beat count.
