@@ -60,7 +60,14 @@ module fk_seq_regs
   };
 
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned HALF_W = COUNT_W / 2;
   localparam int unsigned BUSY_W = 3;
+
+  // counter index
+  localparam int unsigned COUNT_IN = 0;
+  localparam int unsigned COUNT_OUT = 1;
+  localparam int unsigned COUNT_CONV = 2;
+  localparam int unsigned COUNT_ERR = 3;
 
   typedef enum logic [3:0] {
     SEL_NONE,
@@ -80,6 +87,7 @@ module fk_seq_regs
   } reg_sel_e;
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [HALF_W-1:0] half_t;
   typedef logic [BUSY_W-1:0] busy_t;
   typedef sym_t [N_MAX-1:0] mult_flat_t;
   typedef sym_t [2**MULT_INDEX_W-1:0] mult_window_t;
@@ -128,9 +136,20 @@ module fk_seq_regs
   mult_window_t mult_window;
   shift_window_t shift_window;
   busy_t [1:0] busy_count;
+  busy_t [1:0] busy_now;
+  logic [1:0] busy_up_q;
+  logic [1:0] busy_down_q;
   logic [1:0] error_flags;
   logic [1:0] error_clear;
   logic [1:0] error_set;
+  logic [3:0] count_event;
+  logic [3:0] count_step;
+  count_t [3:0] count_base;
+  count_t [3:0] count_plus;
+  count_t [3:0] count_value;
+  logic [3:0] base_low_full;
+  logic [3:0] plus_low_full;
+  logic [3:0] value_low_full;
   count_t frames_in;
   count_t frames_out;
   count_t frames_conv;
@@ -265,7 +284,7 @@ module fk_seq_regs
   end
 
   for (genvar s = 0; s < 2; s++) begin : g_lock
-    assign slot_locked[s] = slot_valid[s] || busy_count[s] != '0;
+    assign slot_locked[s] = slot_valid[s] || busy_now[s] != '0;
   end
 
   assign pready = access_q && ports_open;
@@ -284,7 +303,7 @@ module fk_seq_regs
       SEL_CTRL: begin
         live_rdata = '0;
         live_rdata[0] = slot_valid[slot_q];
-        live_rdata[CTRL_BUSY_BIT] = busy_count[slot_q] != '0;
+        live_rdata[CTRL_BUSY_BIT] = busy_now[slot_q] != '0;
       end
       default: live_rdata = table_rdata_q;
     endcase
@@ -313,27 +332,47 @@ module fk_seq_regs
   end
 
   // frame counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frames_in   <= '0;
-      frames_out  <= '0;
-      frames_conv <= '0;
-      frames_err  <= '0;
-    end else begin
-      if (frame_start) begin
-        frames_in <= frames_in + 1'b1;
-      end
-      if (term_seq_done.valid) begin
-        frames_out <= frames_out + 1'b1;
-      end
-      if (term_seq_done.valid && term_seq_done.converged) begin
-        frames_conv <= frames_conv + 1'b1;
-      end
-      if (term_seq_done.valid && term_seq_done.error) begin
-        frames_err <= frames_err + 1'b1;
+  // The stream handshakes only set count_step. A counter takes the step one
+  // cycle later from count_plus, which holds the value + 1, so that no carry
+  // chain hangs on a port. The value read over APB still changes in the cycle
+  // after the event.
+  assign count_event[COUNT_IN] = frame_start;
+  assign count_event[COUNT_OUT] = term_seq_done.valid;
+  assign count_event[COUNT_CONV] = term_seq_done.valid && term_seq_done.converged;
+  assign count_event[COUNT_ERR] = term_seq_done.valid && term_seq_done.error;
+
+  for (genvar k = 0; k < 4; k++) begin : g_count
+    half_t value_high;
+    half_t value_low;
+
+    assign count_value[k] = count_step[k] ? count_plus[k] : count_base[k];
+    assign value_low_full[k] = count_step[k] ? plus_low_full[k] : base_low_full[k];
+    assign {value_high, value_low} = count_value[k];
+
+    // the low half's carry out is kept in a register, to avoid a 32-bit chain
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_step[k]    <= 1'b0;
+        count_base[k]    <= '0;
+        count_plus[k]    <= count_t'(1);
+        base_low_full[k] <= 1'b0;
+        plus_low_full[k] <= 1'b0;
+      end else begin
+        count_step[k]    <= count_event[k];
+        count_base[k]    <= count_value[k];
+        base_low_full[k] <= value_low_full[k];
+        count_plus[k]    <= {
+          value_low_full[k] ? value_high + 1'b1 : value_high, value_low + 1'b1
+        };
+        plus_low_full[k] <= value_low == {{(HALF_W - 1) {1'b1}}, 1'b0};
       end
     end
   end
+
+  assign frames_in   = count_value[COUNT_IN];
+  assign frames_out  = count_value[COUNT_OUT];
+  assign frames_conv = count_value[COUNT_CONV];
+  assign frames_err  = count_value[COUNT_ERR];
 
   // code slots
   for (genvar s = 0; s < 2; s++) begin : g_slot
@@ -346,12 +385,24 @@ module fk_seq_regs
     assign busy_down = term_seq_done.valid && term_seq_done.slot_used &&
         term_seq_done.code_slot == 1'(s);
 
+    // busy_count lags the handshakes by one cycle, busy_now does not
+    always_comb begin
+      busy_now[s] = busy_count[s];
+      if (busy_up_q[s] && !busy_down_q[s]) begin
+        busy_now[s] = busy_count[s] + 1'b1;
+      end else if (busy_down_q[s] && !busy_up_q[s]) begin
+        busy_now[s] = busy_count[s] - 1'b1;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_valid[s] <= 1'b0;
         slot_nb[s] <= NB_W'(NB_MAX);
         slot_mb[s] <= MB_W'(MB_MAX);
         busy_count[s] <= '0;
+        busy_up_q[s] <= 1'b0;
+        busy_down_q[s] <= 1'b0;
       end else begin
         if (slot_write && sel_q == SEL_CTRL) begin
           slot_valid[s] <= pwdata[0];
@@ -360,11 +411,9 @@ module fk_seq_regs
           slot_nb[s] <= pwdata[NB_W-1:0];
           slot_mb[s] <= pwdata[GEOM_MB_LSB+:MB_W];
         end
-        if (busy_up && !busy_down) begin
-          busy_count[s] <= busy_count[s] + 1'b1;
-        end else if (busy_down && !busy_up) begin
-          busy_count[s] <= busy_count[s] - 1'b1;
-        end
+        busy_up_q[s] <= busy_up;
+        busy_down_q[s] <= busy_down;
+        busy_count[s] <= busy_now[s];
       end
     end
 
