@@ -35,7 +35,10 @@ module fk_seq_issue
   logic started;
   logic decoded_start;
   ring_count_t ring_count;
+  ring_count_t ring_count_up;
+  ring_count_t ring_count_down;
   ring_count_t ring_count_next;
+  logic ring_room;
   logic head_tag;
   rows_t start_rows;
   logic [TAU_W-1:0] start_tau;
@@ -43,6 +46,7 @@ module fk_seq_issue
   logic start_load;
   logic issuing;
   logic issuing_next;
+  logic issuing_on;
 
   // frame being started or issued
   logic frame_info_valid;
@@ -107,7 +111,27 @@ module fk_seq_issue
   assign start_tau = (rows_t'(tau) > start_rows) ? TAU_W'(start_rows) : tau;
 
   // frame ring
-  assign ring_count_next = ring_count + ring_count_t'(started) - ring_count_t'(frame_done);
+  // started and frame_done come from the stream handshakes, so they only select
+  // among values prepared from the registers
+  assign ring_count_up   = ring_count + 1'b1;
+  assign ring_count_down = ring_count - 1'b1;
+
+  always_comb begin
+    case ({started, frame_done})
+      2'b10:   ring_count_next = ring_count_up;
+      2'b01:   ring_count_next = ring_count_down;
+      default: ring_count_next = ring_count;
+    endcase
+  end
+
+  // ring_count_next < 2
+  always_comb begin
+    case ({started, frame_done})
+      2'b10:   ring_room = ring_count_up < ring_count_t'(2);
+      2'b01:   ring_room = ring_count_down < ring_count_t'(2);
+      default: ring_room = ring_count < ring_count_t'(2);
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,7 +190,8 @@ module fk_seq_issue
   assign start_load   = start_wait[WAIT_W-1];
 
   // issuing from the start until the last layer issues or the stop is seen
-  assign issuing_next = decoded_start || (issuing && !cand_done);
+  assign issuing_on   = issuing && !cand_done;
+  assign issuing_next = decoded_start || issuing_on;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,7 +199,7 @@ module fk_seq_issue
       seq_ingest_start_ok <= 1'b0;
     end else begin
       issuing <= issuing_next;
-      seq_ingest_start_ok <= !issuing_next && ring_count_next < ring_count_t'(2);
+      seq_ingest_start_ok <= !decoded_start && !issuing_on && ring_room;
     end
   end
 
