@@ -348,9 +348,10 @@ module fk_out_stream
   assign pack_beat = pack_status ? OUT_W'(pack_status_word) : OUT_W'(phase_beat[pack_phase]);
 
   // output slice
-  // m_axis_tready enables only the registers below. The stages before the
-  // slice see its skid register, which is full only after a beat arrived while
-  // the output was held.
+  // m_axis_tready enables the registers below. Through status_accept it also
+  // reaches the frame flags above and, by term_seq_done, one- and two-bit
+  // registers of the sequencer. The stages before the slice see its skid
+  // register, which is full only after a beat arrived while the output was held.
   assign slice_ready = !skid_valid;
   assign slice_push = pack_valid && slice_ready;
   assign out_take = !out_valid || m_axis_tready;

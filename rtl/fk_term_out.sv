@@ -35,7 +35,7 @@ module fk_term_out
   logic [NB_W-1:0] bank_index;
   sym_t [Z-1:0] bank_sym;
 
-  // validity, counter and stop in S4
+  // validity in S4, counter and stop in S5
   fk_term_valid u_term_valid (
       .clk              (clk),
       .rst_n            (rst_n),
