@@ -231,11 +231,15 @@ stopped at an earlier layer index is dead (``layer_live`` in ``fk_pkg``): it
 writes neither the CN store, nor the a posteriori memory, nor the decision
 arrays, and the counter ignores it. When the stop becomes visible, every
 younger layer of the frame is in S5 or earlier, so the counter sees it before
-the layer's update and the squash before the layer's CN store write in S7. The
-sequencer stops issuing the frame when it sees the stop, and the next frame can
-issue from that cycle. Up to five layers issued after the terminating layer
-are dead. A frame that is not decoded takes a ring entry and a
-decision array with no layers, so its status beat keeps its place.
+the layer's update and the squash before the layer's CN store write in S7.
+Let c_t be the cycle in which the terminating layer issues. The stop is
+registered at the end of c_t + 5, and in c_t + 6 the sequencer sees it and
+issues no further layer of the frame. Up to five layers issued after the
+terminating layer are dead. ``seq_ingest_start_ok`` is registered and rises in
+c_t + 7, so a tlast beat of the next frame that is already waiting is accepted
+in c_t + 7 and that frame's first layer issues A cycles later (Interface,
+Latency). A frame that is not decoded takes a ring entry and a decision array
+with no layers, so its status beat keeps its place.
 
 Stream ports
 ------------
@@ -244,11 +248,46 @@ The output stream reads one decision bank a cycle, divides by h and packs the
 symbols into beats. A two-entry register slice drives ``m_axis_tvalid``,
 ``m_axis_tdata``, ``m_axis_tuser`` and ``m_axis_tlast`` from flops. Its main
 register takes the packed beat directly when it is empty or taken, and a beat
-that arrives while the port is held waits in the skid register. Only the
-slice's registers depend on ``m_axis_tready`` in the same cycle, and the
-stages before it stop on the skid register being full. The accepted status
-beat reaches the sequencer as ``term_seq_done`` in the same cycle, because the
-slot release and the frame counters must take effect in the next cycle.
+that arrives while the port is held waits in the skid register. The stages
+before the slice stop on the skid register being full and do not depend on
+``m_axis_tready``.
+
+The accepted status beat reaches the sequencer as ``term_seq_done`` in the
+same cycle, because the slot release and the frame counters must take effect
+in the next cycle. Outside the slice the handshake reaches only the registers
+in the table below, each through an AND gate and a select, and no carry chain.
+Each of FRAMES_IN, FRAMES_OUT, FRAMES_CONV and FRAMES_ERR is kept as a base
+register and a base + 1 register, and a step register records the event. In
+the next cycle the step selects base + 1 as the counter value, which is read
+over APB and loaded into the base register while the value + 1 is loaded into
+the other. The carry out of the low 16 bits is kept in a register as well, so
+the longest carry chain has 16 bits. The busy count of a code slot is likewise kept one cycle behind,
+and the registered first beat and status beat are applied to it before the
+compare with zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Unit
+     - Changed by
+   * - ``held``, ``complete``, ``issued``
+     - termination and output
+     - Status beat accepted, for its tag.
+   * - ``count_step``
+     - sequencer
+     - Status beat accepted (FRAMES_OUT, FRAMES_CONV, FRAMES_ERR) or tlast beat
+       accepted (FRAMES_IN).
+   * - ``busy_up_q``, ``busy_down_q``
+     - sequencer
+     - First beat accepted, status beat accepted.
+   * - ``error_flags``
+     - sequencer
+     - tlast beat accepted.
+   * - ``ring_count``, ``seq_ingest_start_ok``
+     - sequencer
+     - tlast beat or status beat accepted, selecting among values prepared
+       from the registers.
 
 The input side keeps ``s_axis_tready`` combinational, because a beat with
 ``s_axis_tlast`` high is refused in the same cycle while the frame cannot
@@ -256,7 +295,8 @@ start. On gf32 an accepted beat is held in a register and written to its input
 slot in the next cycle, well before the first-touch read in S1 of the first
 layer, START_DELAY + 1 cycles after the tlast beat. On gf64 the beat enters the
 metric pipeline of the input slots. The handshake thus enables only that
-register and the frame state, not the slot array.
+register, the frame state and the registers of the table above, not the slot
+array.
 
 Memories
 --------
