@@ -237,9 +237,9 @@ registered at the end of c_t + 5, and in c_t + 6 the sequencer sees it and
 issues no further layer of the frame. Up to five layers issued after the
 terminating layer are dead. ``seq_ingest_start_ok`` is registered and rises in
 c_t + 7, so a tlast beat of the next frame that is already waiting is accepted
-in c_t + 7 and that frame's first layer issues A cycles later (Interface,
-Latency). A frame that is not decoded takes a ring entry and a decision array
-with no layers, so its status beat keeps its place.
+in c_t + 7 and that frame's first layer issues A cycles later (Latency, in
+the interface chapter). A frame that is not decoded takes a ring entry and a
+decision array with no layers, so its status beat keeps its place.
 
 Stream ports
 ------------
