@@ -380,7 +380,7 @@ def make_row(seed, number, path, line, raw, kind):
     unit = unit_of(path)
     return {"id": f"m{number:02d}", "unit": unit, "file": path, "line": str(line),
             "class": kind, "operator": operator, "old": raw.strip(), "new": new,
-            "test": test_of(unit), "status": "", "note": ""}
+            "test": test_of(unit), "builds": "", "status": "", "note": ""}
 
 
 def draw_rows(count, seed, taken, first_number):
