@@ -83,6 +83,8 @@ tb-codes:
 	python3 model/mkcode.py --q 32 --cols 4 --rows 3 --seed 2 -o $(TB_CASES)/gf32/small.json
 	python3 model/mkcode.py --q 32 --shift-file $(TB_CASES)/gf32/stall.shift --seed 1 \
 	  -o $(TB_CASES)/gf32/stall.json
+	python3 model/mkcode.py --q 32 --shift-file $(TB_CASES)/gf32/last.shift --seed 3 \
+	  -o $(TB_CASES)/gf32/last.json
 	python3 model/mkcode.py --q 64 --cols 16 --rows 4 --seed 1 -o $(TB_CASES)/gf64/full.json
 	python3 model/mkcode.py --q 64 --cols 4 --rows 2 --seed 2 -o $(TB_CASES)/gf64/small.json
 	python3 model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/stall.shift --seed 1 \

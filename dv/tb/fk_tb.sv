@@ -9,6 +9,10 @@ module fk_tb;
   localparam real CLK_MHZ = 96.0;
 
   localparam int LATENCY_TARGET = (Q == 32) ? 1300 : 2400;
+
+  // constants A and X of the latency formula, as the interface specification gives them
+  localparam int FORMULA_A = (Q == 32) ? 2 : 4;
+  localparam int FORMULA_X = 14;
   localparam real RATE_TARGET_MBPS = 330.0;
   localparam int ERROR_PRINTS = 25;
   localparam int STALL_LIMIT = 40000;
@@ -444,13 +448,13 @@ module fk_tb;
     tb_frame previous;
     if (fr.index >= 1) begin
       previous = started_q[fr.index-1];
-      if (previous.decoded && cycle <= previous.t_last + START_DELAY + previous.term_offset) begin
+      if (previous.decoded && cycle <= previous.t_last + FORMULA_A + previous.term_offset) begin
         fail($sformatf(
              "frame=%0d tlast accepted at %0d, frame %0d issues its last layer at %0d",
              fr.index,
              cycle,
              previous.index,
-             previous.t_last + START_DELAY + previous.term_offset
+             previous.t_last + FORMULA_A + previous.term_offset
              ));
       end
     end
@@ -571,7 +575,7 @@ module fk_tb;
           dv_model_cn(fr.handle, k, theta, sym, intr, extr, pos_a, pos_b, zstar);
           fr.theta_layers += theta != 0;
         end
-        fr.slot_free = fr.t_last + START_DELAY + dv_model_offset(fr.handle, int'(Z) - 1);
+        fr.slot_free = fr.t_last + FORMULA_A + dv_model_offset(fr.handle, int'(Z) - 1);
         if (fr.layers > int'(Z)) begin
           fr.model_gap = dv_model_offset(fr.handle, int'(Z)) -
               dv_model_offset(fr.handle, int'(Z) - 1);
@@ -632,7 +636,7 @@ module fk_tb;
     longint expected;
     int formula;
     int latency;
-    formula  = int'(START_DELAY) + fr.term_offset + int'(OUT_DELAY);
+    formula  = FORMULA_A + fr.term_offset + FORMULA_X;
     expected = fr.t_last + longint'(formula);
     if (status_seen && status_cycle + 1 > expected) begin
       expected = status_cycle + 1;
@@ -863,7 +867,7 @@ module fk_tb;
            ));
       return null;
     end
-    when = fr.t_last + START_DELAY + dv_model_offset(fr.handle, k) + stage;
+    when = fr.t_last + FORMULA_A + dv_model_offset(fr.handle, k) + stage;
     if (cycle != when) begin
       mismatch(fr, k, -1, {point, " write cycle - T_L"}, when - fr.t_last, cycle - fr.t_last);
     end

@@ -474,7 +474,7 @@ task automatic test_apb();
     if (!(s_axis_tvalid && s_axis_tlast && in_frame != null && started_q.size() > 0)) continue;
     previous = started_q[started_q.size()-1];
     if (!previous.decoded) continue;
-    target = previous.t_last + START_DELAY + previous.term_offset + 1;
+    target = previous.t_last + FORMULA_A + previous.term_offset + 1;
     if (cycle + 2 > target) continue;
     while (cycle + 2 < target) @(posedge clk);
     if (dv_rand(2) == 0) begin
@@ -896,7 +896,7 @@ task automatic test_dr1();
     fr = done_q[i];
     $display("RESULT %s frame %0d tlast %0d cycles after frame %0d issued its last layer",
              test_name, fr.index,
-             fr.t_last - (done_q[i-1].t_last + START_DELAY + done_q[i-1].term_offset),
+             fr.t_last - (done_q[i-1].t_last + FORMULA_A + done_q[i-1].term_offset),
              done_q[i-1].index);
   end
   write_limits(int'(IMAX_DEFAULT), int'(TAU_DEFAULT));
