@@ -119,3 +119,95 @@ specification.
        the code slots are register tables.
      - ``make synth``, both variants. Throughput measured by ``make test``,
        test ``full8``.
+
+Later changes
+-------------
+
+The pipeline was rebalanced for the clock: the hard decision takes S9 and S10
+on both builds, the valid-layer counter and stop moved to S5, a register slice
+drives the output stream, the gf32 input beat is registered before its slot
+write, and the sequencer's frame counters and ring count take their port
+events through registered steps. The fixed-point choices were swept against
+the error-rate target and the gf32 channel scale changed. Each change was
+reviewed by working cases through the specification and the RTL, and the rows
+below are what that found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 11
+     - With the status beat in the output slice, ``m_axis_tready`` rising in
+       cycle n still reached the 32-bit frame counters, the busy counts and
+       the ring count through ``term_seq_done`` in the same cycle. The same
+       held for ``s_axis_tvalid`` and ``s_axis_tlast`` into FRAMES_IN.
+     - Minor
+     - The counters keep their value and their value plus one in registers,
+       and the port events only select between them one cycle later. What
+       is seen over APB in every cycle is unchanged.
+     - ``make synth``, the paths from the stream ports. ``make test``, tests
+       ``apb``, ``samecycle`` and ``apbquiet`` read the counters and BUSY in
+       the cycles around a status beat.
+   * - 12
+     - The microarchitecture said that the next frame can issue in the cycle
+       the stop is seen. A tlast beat that is waiting is accepted one cycle
+       later, at c_t + 7, and the first layer issues A cycles after that.
+     - Minor
+     - The text gives the cycle the RTL has.
+     - ``make test``, tests ``dr1`` and ``busyout``: the latency formula is
+       checked on every frame.
+   * - 13
+     - The testbench read A and X of the latency formula from the design's
+       package, so an extra output stage with a matching constant passed
+       every check while the specification said otherwise.
+     - Minor
+     - The testbench holds its own A and X, as the interface specification
+       gives them.
+     - ``make test``, both builds: the first output beat of every frame
+       against the formula.
+   * - 14
+     - No gf32 code made layer 0 read a symbol of the tlast beat, so the one
+       cycle between the gf32 beat register's slot write and the first
+       first-touch read was never exercised.
+     - Minor
+     - A gf32 code with s[0][3] = Z - 1 (``dv/tests/cases/gf32/last.json``).
+     - ``make test VARIANT=gf32``, test ``dr8``.
+   * - 15
+     - The termination unit's comment, the README's gf32 latency figure and
+       its known issue still described the decision write in S9.
+     - Minor
+     - Corrected.
+     - None needed.
+   * - 16
+     - A write-back is at most 63 + 47 = 110, so the clamp at 127 in the
+       LLR update never acts, and a mutant that removes it is equivalent.
+     - Minor
+     - The decoding-algorithm chapter gives the bound.
+     - ``make test``: every write-back compared with the model.
+   * - 17
+     - E of a two-deviation entry is m1 of its symbol even when that minimum
+       comes from lane pa or pb, which then receives its own input.
+     - Minor
+     - Kept, as the reference paper defines E for a two-deviation source.
+       A model trial with m2 in that case decoded the same within the noise
+       of 2,000 frames a point. The chapter states the rule.
+     - The trial is a row of the fixed-point choices table.
+   * - 18
+     - With TAU below M, CONVERGED can be set on decisions that fail a check
+       (300 gf32 frames at 4.375 dB and tau = 31 gave five).
+     - Minor
+     - The interface specification says that a zero syndrome follows only
+       when the effective tau is M.
+     - Not covered by a test: no test sets TAU below M on a noisy frame and
+       checks the syndrome.
+   * - 19
+     - The fixed-point chapter said the error rate rises with the offset c
+       in both directions, against its own table for gf32 at scale 3.
+     - Minor
+     - The sentence is limited to what was run.
+     - None needed.
