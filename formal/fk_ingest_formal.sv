@@ -53,7 +53,7 @@ module fk_ingest_formal
       .ingest_vn_llr_s2        (ingest_vn_llr_s2)
   );
 
-  // store write port
+  // store write port, after the beat register
   logic write_valid;
   logic write_slot;
   logic [NB_W-1:0] write_block;
@@ -148,15 +148,29 @@ module fk_ingest_formal
     end
   end
 
-  // writes that cover the probed symbol, per slot since its frame opened
+  // beat accepted in the cycle before, which the beat register writes now
   logic current_slot;
+  logic taken;
+  logic taken_slot;
+
+  assign current_slot = first_accept ? next_slot : frame_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= 1'b0;
+    end else begin
+      taken <= beat_accept;
+    end
+    taken_slot <= current_slot;
+  end
+
+  // writes that cover the probed symbol, per slot since its frame opened
   pos_t write_pos;
   logic probe_hit;
   bit_llr_vec_t probe_sym;
   logic [1:0] probe_written;
   bit_llr_vec_t [1:0] probe_value;
 
-  assign current_slot = first_accept ? next_slot : frame_slot;
   assign write_pos = pos_t'(write_block) * pos_t'(Z) + pos_t'(write_col);
   assign probe_hit = write_valid && probe_pos >= write_pos && probe_pos < write_pos + pos_t'(SYMS);
   assign probe_sym = write_syms[probe_pos-write_pos];
@@ -175,14 +189,28 @@ module fk_ingest_formal
     end
   end
 
-  // frame end
+  // frame end, checked when the last beat has reached the store
   logic start_error;
-  logic frame_written;
   logic frame_covers_probe;
+  logic good_start;
+  logic good_start_q;
+  logic good_slot_q;
+  logic frame_written;
 
   assign start_error = ingest_seq_start.err_len || ingest_seq_start.err_slot;
-  assign frame_written = probe_written[current_slot] || probe_hit;
   assign frame_covers_probe = probe_pos < pos_t'(frame_nb) * pos_t'(Z);
+  assign good_start = ingest_seq_start.valid && !start_error && frame_covers_probe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      good_start_q <= 1'b0;
+    end else begin
+      good_start_q <= good_start;
+    end
+    good_slot_q <= ingest_seq_start.in_slot;
+  end
+
+  assign frame_written = probe_written[good_slot_q] || (probe_hit && write_slot == good_slot_q);
 
   pos_t queued_pos;
 
@@ -197,13 +225,13 @@ module fk_ingest_formal
       assert (!in_frame || opened == started + 1'b1);
       assert (in_frame || opened == started);
 
-      // a frame takes a free slot and writes only its own
+      // a frame takes a free slot, and each beat is written a cycle later into its own
       assert (!first_accept || slot_state[next_slot] == FREE);
-      assert (!write_valid || (write_slot == current_slot && (in_frame || first_accept)));
+      assert (!write_valid || (taken && write_slot == taken_slot));
 
       // each symbol once, and every symbol of a good frame
-      assert (!(probe_hit && !first_accept && probe_written[write_slot]));
-      assert (!(ingest_seq_start.valid && !start_error && frame_covers_probe && !frame_written));
+      assert (!(probe_hit && probe_written[write_slot]));
+      assert (!(good_start_q && !frame_written));
 
       // the unit's own frame state agrees with the ports, which makes the above inductive
       assert (u_ingest.in_frame_q == in_frame);
@@ -224,7 +252,10 @@ module fk_ingest_formal
       assert (!in_frame || !u_ingest.late_q ||
           queued_pos == (pos_t'(u_ingest.frame_q.last_beat) + 1'b1) * pos_t'(SYMS));
       assert (!in_frame || u_ingest.frame_q.err_slot ||
-          probe_written[frame_slot] == (probe_pos < queued_pos));
+          (probe_written[frame_slot] || probe_hit) == (probe_pos < queued_pos));
+      assert (!(in_frame && write_valid) || (!u_ingest.frame_q.err_slot &&
+          write_pos + pos_t'(SYMS) == queued_pos));
+      assert (!write_valid || probe_written[write_slot] == (probe_pos < write_pos));
 
       // the stored symbol stays until the slot is freed
       for (int s = 0; s < 2; s++) begin
@@ -234,7 +265,7 @@ module fk_ingest_formal
       end
 
       // a whole good frame, and a slot used again
-      cover (ingest_seq_start.valid && !start_error && frame_covers_probe);
+      cover (good_start_q);
       cover (first_accept && started == seq_t'(2) && probe_written == 2'b11);
     end
   end
