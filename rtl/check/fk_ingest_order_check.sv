@@ -82,26 +82,77 @@ module fk_ingest_order_check
     end
   end
 
+  // write seen by the store, which on gf32 takes each beat from its beat register a cycle
+  // after the beat is accepted
+  logic store_valid;
+  logic store_slot;
+  logic [NB_W-1:0] store_block;
+  addr_t store_col;
+  logic taken;
+  logic taken_slot;
+  logic [NB_W-1:0] current_nb;
+  logic check_valid;
+  logic check_slot;
+  logic [NB_W-1:0] check_nb;
+
+  assign current_nb = first_accept ? seq_all_code_slots[s_axis_tuser[0]].nb : frame_nb;
+
+  if (Q == 64) begin : g_direct
+    assign store_valid = write_valid;
+    assign store_slot = write_slot;
+    assign store_block = write_block;
+    assign store_col = write_col;
+    assign taken = beat_accept;
+    assign taken_slot = current_slot;
+    assign check_valid = ingest_seq_start.valid && !start_error;
+    assign check_slot = current_slot;
+    assign check_nb = current_nb;
+  end else begin : g_registered
+    assign store_valid = fk_ingest.g_bit.write_valid_w1;
+    assign store_slot = fk_ingest.g_bit.write_slot_w1;
+    assign store_block = fk_ingest.g_bit.write_block_w1;
+    assign store_col = fk_ingest.g_bit.write_col_w1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        taken <= 1'b0;
+        taken_slot <= 1'b0;
+        check_valid <= 1'b0;
+        check_slot <= 1'b0;
+        check_nb <= '0;
+      end else begin
+        taken <= beat_accept;
+        taken_slot <= current_slot;
+        check_valid <= ingest_seq_start.valid && !start_error;
+        check_slot <= current_slot;
+        check_nb <= current_nb;
+      end
+    end
+  end
+
   // symbol positions written into each slot since its frame opened
   logic [1:0][N_MAX-1:0] written;
   logic [N_MAX-1:0] covered;
+  logic opening;
   logic rewrite;
   logic missing;
   pos_t write_pos;
 
-  assign write_pos = pos_t'(write_block) * pos_t'(Z) + pos_t'(write_col);
+  assign write_pos = pos_t'(store_block) * pos_t'(Z) + pos_t'(store_col);
+  assign opening = first_accept && store_slot == next_slot;
 
   always_comb begin
     covered = '0;
     for (int r = 0; r < SYMS; r++) begin
-      if (write_valid && int'(write_pos) + r < N_MAX) begin
+      if (store_valid && int'(write_pos) + r < N_MAX) begin
         covered[int'(write_pos)+r] = 1'b1;
       end
     end
-    rewrite = |(covered & written[write_slot]) && !first_accept;
+    rewrite = |(covered & written[store_slot]) && !opening;
     missing = 1'b0;
     for (int n = 0; n < N_MAX; n++) begin
-      if (n < int'(frame_nb) * Z && !written[current_slot][n] && !covered[n]) begin
+      if (n < int'(check_nb) * Z && !written[check_slot][n] &&
+          !(covered[n] && store_slot == check_slot)) begin
         missing = 1'b1;
       end
     end
@@ -114,8 +165,8 @@ module fk_ingest_order_check
       if (first_accept) begin
         written[next_slot] <= '0;
       end
-      if (write_valid) begin
-        written[write_slot] <= (first_accept ? '0 : written[write_slot]) | covered;
+      if (store_valid) begin
+        written[store_slot] <= (opening ? '0 : written[store_slot]) | covered;
       end
     end
   end
@@ -136,19 +187,19 @@ module fk_ingest_order_check
   a_frames_open :
   assert property (opened == started + seq_t'(in_frame));
 
-  // a frame takes a free slot and writes only its own
+  // a frame takes a free slot, and the store writes each accepted beat into its frame's slot
   a_first_free_slot :
   assert property (first_accept |-> slot_state[next_slot] == FREE);
 
   a_write_own_slot :
-  assert property (write_valid |-> (in_frame || first_accept) && write_slot == current_slot);
+  assert property (store_valid |-> taken && store_slot == taken_slot);
 
-  // each symbol once, and every symbol of a good frame
+  // each symbol once, and every symbol of a good frame once its last beat is in the store
   a_write_once :
-  assert property (write_valid |-> !rewrite);
+  assert property (store_valid |-> !rewrite);
 
   a_good_frame_whole :
-  assert property (ingest_seq_start.valid && !start_error |-> !missing);
+  assert property (check_valid |-> !missing);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
