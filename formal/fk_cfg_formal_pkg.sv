@@ -18,7 +18,7 @@ package fk_cfg_pkg;
   localparam int unsigned IN_SYMS_PER_BEAT = 2;
   localparam int unsigned OUT_DECS_PER_BEAT = 2;
 
-  // pipeline timing, with the longer of the two decision pipelines
+  // pipeline timing of gf32
   localparam int unsigned START_DELAY = 2;
   localparam int unsigned OUT_DELAY = 14;
 
