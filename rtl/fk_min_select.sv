@@ -9,40 +9,23 @@ module fk_min_select #(
     output logic [TAG_W-1:0]            min_tag
 );
 
-  // all pairs compared at once, each once with k < m
-  logic [COUNT-1:0][COUNT-1:0] not_above;
-  logic [COUNT-1:0]            wins;
+  logic [COUNT-1:0] winner;
 
-  for (genvar k = 0; k < COUNT; k++) begin : g_row
-    for (genvar m = 0; m < COUNT; m++) begin : g_column
-      if (k < m) begin : g_pair
-        assign not_above[k][m] = value[k] <= value[m];
-      end else begin : g_none
-        assign not_above[k][m] = 1'b0;
-      end
-    end
-  end
+  fk_min_find #(
+      .COUNT(COUNT),
+      .WIDTH(WIDTH)
+  ) u_find (
+      .value (value),
+      .winner(winner)
+  );
 
-  // the first minimum wins, as no later entry is smaller and every earlier one is larger
-  always_comb begin
-    for (int k = 0; k < COUNT; k++) begin
-      wins[k] = 1'b1;
-      for (int m = 0; m < COUNT; m++) begin
-        if (m > k) begin
-          wins[k] = wins[k] & not_above[k][m];
-        end else if (m < k) begin
-          wins[k] = wins[k] & !not_above[m][k];
-        end
-      end
-    end
-  end
-
+  // one-hot select
   always_comb begin
     min_value = '0;
     min_tag   = '0;
     for (int k = 0; k < COUNT; k++) begin
-      min_value = min_value | (value[k] & {WIDTH{wins[k]}});
-      min_tag   = min_tag | (tag[k] & {TAG_W{wins[k]}});
+      min_value = min_value | (value[k] & {WIDTH{winner[k]}});
+      min_tag   = min_tag | (tag[k] & {TAG_W{winner[k]}});
     end
   end
 

@@ -18,7 +18,7 @@ module fk_vn_lane
     output msg_vec_t    vn_llr_v2c_s4
 );
 
-  // the 1-MF runs as a tree over groups of eight in S2 and over all pairs of group minima in S3
+  // the 1-MF compares within groups of eight and across the group minima in S2 and selects in S3
   localparam int unsigned GROUP_SIZE = 8;
   localparam int unsigned GROUPS = Q / GROUP_SIZE;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
@@ -35,17 +35,19 @@ module fk_vn_lane
   logic                  active_s3;
 
   msg_vec_t              c2v_old_s1;
-  msg_vec_t              c2v_old_s2;
+  msg_vec_t              c2v_rest_s2;
+  logic                  first_s2;
 
   llr_vec_t              llr_s2;
   total_t   [     Q-1:0] total_s2;
   total_t   [GROUPS-1:0] group_min_s2;
   member_t  [GROUPS-1:0] group_member_s2;
+  logic     [GROUPS-1:0] group_winner_s2;
 
   total_t   [     Q-1:0] total_s3;
   total_t   [GROUPS-1:0] group_min_s3;
   member_t  [GROUPS-1:0] group_member_s3;
-  sym_t     [GROUPS-1:0] group_tag_s3;
+  logic     [GROUPS-1:0] group_winner_s3;
   total_t                total_min_s3;
   sym_t                  zref_s3;
   msg_vec_t              norm_s3;
@@ -75,22 +77,31 @@ module fk_vn_lane
       .c2v   (c2v_old_s1)
   );
 
-  // iteration 0 has no old message
+  // MSG_MAX - R, and iteration 0 has no old message
   always_ff @(posedge clk) begin
     if (active_s1) begin
-      c2v_old_s2 <= (pipe_vn_desc_s1.iter == '0) ? '0 : c2v_old_s1;
+      c2v_rest_s2 <= (pipe_vn_desc_s1.iter == '0) ? msg_vec_t'('1) : ~c2v_old_s1;
+    end
+  end
+
+  // The first-touch flag is registered in the lane so that the LLR source
+  // select in S2 is driven by a local flop and not by the descriptor pipe,
+  // which fans out to every lane.
+  always_ff @(posedge clk) begin
+    if (active_s1) begin
+      first_s2 <= pipe_vn_desc_s1.first;
     end
   end
 
   // subtraction in S2
   // Q(a) is carried as L(a) + (MSG_MAX - R(a)), which is never negative and orders the symbols the same way.
-  assign llr_s2 = pipe_vn_desc_s2.first ? ingest_vn_llr_s2 : llr_vn_post_s2;
+  assign llr_s2 = first_s2 ? ingest_vn_llr_s2 : llr_vn_post_s2;
 
   for (genvar x = 0; x < Q; x++) begin : g_total
-    assign total_s2[x] = total_t'(llr_s2[x]) + total_t'(MSG_MAX) - total_t'(c2v_old_s2[x]);
+    assign total_s2[x] = total_t'(llr_s2[x]) + total_t'(c2v_rest_s2[x]);
   end
 
-  // group minima in S2
+  // group minima
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     member_t [GROUP_SIZE-1:0] member_tag;
 
@@ -98,7 +109,7 @@ module fk_vn_lane
       assign member_tag[member] = member_t'(member);
     end
 
-    fk_min_find #(
+    fk_min_select #(
         .COUNT(GROUP_SIZE),
         .WIDTH(TOTAL_W),
         .TAG_W(MEMBER_W)
@@ -108,29 +119,34 @@ module fk_vn_lane
         .min_value(group_min_s2[group]),
         .min_tag  (group_member_s2[group])
     );
-
-    assign group_tag_s3[group] = {group_t'(group), group_member_s3[group]};
   end
+
+  // reference symbol
+  fk_min_find #(
+      .COUNT(GROUPS),
+      .WIDTH(TOTAL_W)
+  ) u_total_min (
+      .value (group_min_s2),
+      .winner(group_winner_s2)
+  );
 
   always_ff @(posedge clk) begin
     if (active_s2) begin
       total_s3        <= total_s2;
       group_min_s3    <= group_min_s2;
       group_member_s3 <= group_member_s2;
+      group_winner_s3 <= group_winner_s2;
     end
   end
 
-  // reference symbol in S3
-  fk_min_select #(
-      .COUNT(GROUPS),
-      .WIDTH(TOTAL_W),
-      .TAG_W(SYM_W)
-  ) u_total_min (
-      .value    (group_min_s3),
-      .tag      (group_tag_s3),
-      .min_value(total_min_s3),
-      .min_tag  (zref_s3)
-  );
+  always_comb begin
+    total_min_s3 = '0;
+    zref_s3      = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      total_min_s3 = total_min_s3 | (group_min_s3[group] & {TOTAL_W{group_winner_s3[group]}});
+      zref_s3      = zref_s3 | ({group_t'(group), group_member_s3[group]} & {SYM_W{group_winner_s3[group]}});
+    end
+  end
 
   // normalization and saturation
   for (genvar x = 0; x < Q; x++) begin : g_norm
