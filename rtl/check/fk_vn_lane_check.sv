@@ -1,12 +1,18 @@
 module fk_vn_lane_check
   import fk_cfg_pkg::*;
   import fk_pkg::*;
-(
-    input logic     clk,
-    input logic     rst_n,
-    input logic     active_s3,
-    input msg_vec_t vn_cn_v2c_s4,
-    input msg_vec_t vn_llr_v2c_s4
+#(
+    parameter int unsigned GROUPS = 8
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              active_s2,
+    input logic              first_s2,
+    input logic              desc_first_s2,
+    input logic              active_s3,
+    input logic [GROUPS-1:0] group_winner_s3,
+    input msg_vec_t          vn_cn_v2c_s4,
+    input msg_vec_t          vn_llr_v2c_s4
 );
 
   localparam int unsigned SCALED_MAX = (3 * MSG_MAX + 2) >> 2;
@@ -47,6 +53,13 @@ module fk_vn_lane_check
   assign scaled_in_range_s4 = scaled_in_range(vn_cn_v2c_s4);
   assign scale_matches_s4   = scale_matches(vn_llr_v2c_s4, vn_cn_v2c_s4);
 
+  // the lane's first-touch flag follows the descriptor
+  a_first_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) active_s2 |-> first_s2 == desc_first_s2);
+
+  a_one_winner :
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) active_s3 |-> $onehot(group_winner_s3));
+
   // lane outputs of an enabled lane, one edge after S3
   a_reference_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !checking) active_s3 |=> reference_zero_s4);
@@ -59,10 +72,16 @@ module fk_vn_lane_check
 
 endmodule
 
-bind fk_vn_lane fk_vn_lane_check u_vn_lane_check (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .active_s3    (active_s3),
-    .vn_cn_v2c_s4 (vn_cn_v2c_s4),
-    .vn_llr_v2c_s4(vn_llr_v2c_s4)
+bind fk_vn_lane fk_vn_lane_check #(
+    .GROUPS(GROUPS)
+) u_vn_lane_check (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .active_s2      (active_s2),
+    .first_s2       (first_s2),
+    .desc_first_s2  (pipe_vn_desc_s2.first),
+    .active_s3      (active_s3),
+    .group_winner_s3(group_winner_s3),
+    .vn_cn_v2c_s4   (vn_cn_v2c_s4),
+    .vn_llr_v2c_s4  (vn_llr_v2c_s4)
 );
