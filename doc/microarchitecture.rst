@@ -86,9 +86,9 @@ S0 never stalls. Signal names end in the stage in which they are valid.
        multiplied by h. A posteriori read address registered at the end of S1.
    * - S2
      - A posteriori data, or first-touch data on a first-touch layer.
-       Subtraction and the first half of the 1-MF.
+       Subtraction, 1-MF compares.
    * - S3
-     - 1-MF, normalization, saturation, N2D, 0.75 scale. Lane outputs
+     - 1-MF select, normalization, saturation, N2D, 0.75 scale. Lane outputs
        registered at the end of S3.
    * - S4
      - theta, 2-MF first stage. Decision array read and comparison with the
@@ -111,6 +111,23 @@ S0 never stalls. Signal names end in the stage in which they are valid.
    * - S10
      - Hard decision, second half of the argmin. Decision array write at the
        end of S10.
+
+Variable-node lane
+------------------
+
+The lane carries Q(a) as L(a) + (MSG_MAX - R_old(a)), which is never negative
+and orders the symbols as Q does. The old message term MSG_MAX - R_old is
+registered at the end of S1, together with the lane's own copy of the
+first-touch flag. The flag chooses the LLR source in S2, and the copy keeps
+that select off the shared descriptor pipe, which fans out to every lane.
+
+The 1-MF splits the q symbols into groups of eight. In S2 each group compares
+all pairs of its members at once and selects its minimum one-hot, and the
+group minima are then compared in the same way. The group minima, their member
+indices and the one-hot winner among the groups are registered. S3 selects the
+least group minimum and the reference symbol from the winner, and then
+normalizes, saturates, permutes and scales. In every compare a tie goes to the
+lower index, so the reference symbol is the smallest symbol at the minimum.
 
 Check-node unit
 ---------------
