@@ -94,6 +94,14 @@ def assignment_parts(code):
     return None
 
 
+def case_item_parts(code):
+    """Split a case item into its label, a sized constant or a name, and the rest."""
+    match = re.match(r"(\d+'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ?]+|[A-Za-z_][\w:]*)\s*:(?!:)(.*)$", code)
+    if not match or match.group(1) == "default":
+        return None
+    return match.group(1), match.group(2)
+
+
 def rewrite(old, new, number):
     """The line that behaves as old, or as new when row number is selected."""
     old_code, comment = draw.split_comment(old)
@@ -114,7 +122,14 @@ def rewrite(old, new, number):
         text = f"{old_parts[0]} ({chosen}) ? ({new_parts[1]}) : ({old_parts[1]});"
         return text + (" " + comment if comment else "")
 
-    raise ValueError("old and new differ outside one condition or right-hand side")
+    # a case item label, which may be any expression in a plain case statement
+    old_parts = case_item_parts(old_code)
+    new_parts = case_item_parts(new_code)
+    if old_parts and new_parts and old_parts[1] == new_parts[1]:
+        text = f"({chosen}) ? ({new_parts[0]}) : ({old_parts[0]}):{old_parts[1]}"
+        return text + (" " + comment if comment else "")
+
+    raise ValueError("old and new differ outside one condition, right-hand side or case label")
 
 
 def locate(lines, old, drawn):
