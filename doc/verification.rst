@@ -129,3 +129,47 @@ jobs, and 40 % more CPU time. The branch points of the conditional assigns in
 ``fk_xor_permute`` had turned its stage array into a combinational loop and
 the tests' CPU time to 103 s, so ``dv/coverage/coverage.vlt`` has the
 simulator split that array.
+
+Formal proofs
+-------------
+
+``make formal`` proves four properties with SymbiYosys on a small
+configuration (``formal/fk_cfg_formal_pkg.sv``: GF(8), Z = 5, four lanes, two
+block rows, the gf32 stage constants). Each is also a concurrent assertion in
+a bound checker, which the Verilator tests and ``make sim-event`` run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness and checker
+     - Proof
+   * - No layer reads an a posteriori word or a decision while an earlier
+       layer of its frame that writes it is still before its write edge
+     - ``formal/hazard.sby``, ``fk_hazard_order_check.sv``
+     - k-induction, depth 12
+   * - The input buffer starts one frame a tlast, in order and in alternating
+       slots, writes every symbol of a good frame once and only into its own
+       slot, and keeps a stored symbol until the slot is released
+     - ``formal/ingest.sby``, ``fk_ingest_order_check.sv``
+     - k-induction, depth 4
+   * - Status beats leave in start order with their own frame's fields, after
+       exactly ceil(Nb x Z / D) data beats (none for a frame not decoded),
+       and the first beat comes by the latency formula's bound on the output
+       side
+     - ``formal/output.sby``, ``fk_out_order_check.sv``
+     - abc pdr, unbounded
+
+The target fails on any result other than a pass, including an undecided
+proof, and on a cover that is not reached. The ingest proof compares the
+stored symbol with the store's write port, not with ``s_axis_tdata``, and no
+proof covers the gf64 metric store. The latency proof covers the output side
+from the terminating layer. The run took about two minutes with three jobs.
+
+Mutants
+-------
+
+``make mutants`` plants the thirty faults of ``dv/mutants/table.rst`` in one
+copy of the design per testbench and variant, behind a run-time selector, and
+runs each against its test. The table gives each row's result, the two rows
+proved equivalent with eqy, and the two waived rows with their reasons.
