@@ -38,23 +38,21 @@ target.
    * - Build
      - Line
      - Branch
-     - Before exclusions, line / branch
    * - gf32
-     - 100 % (237 of 237)
-     - 99.6 % (259 of 260)
-     - 95.6 % / 97.4 %
+     - 98.6 % (284 of 288)
+     - 99.6 % (271 of 272)
    * - gf64
-     - 100 % (238 of 238)
-     - 98.9 % (273 of 276)
-     - 95.6 % / 96.8 %
+     - 98.6 % (280 of 284)
+     - 98.9 % (281 of 284)
    * - Merged
-     - 100 % (265 of 265)
-     - 99.0 % (293 of 296)
-     - 96.0 % / 97.0 %
+     - 98.7 % (309 of 313)
+     - 99.0 % (303 of 306)
 
-The branches left are the zero read of an address past the end in
-``fk_ram_1r1w`` and ``fk_ram_1p``, which no unit issues, and the else arm of
-the column check in ``fk_ingest_metric_store``.
+The lines left are the pair tests of the compressor's constant function
+``may_repeat``, which runs only at elaboration. The branches left are the
+zero read of an address past the end in ``fk_ram_1r1w`` and ``fk_ram_1p``,
+which no unit issues, and the else arm of the column check in
+``fk_ingest_metric_store``.
 
 Cover points
 ------------
@@ -110,13 +108,13 @@ A point passes on its hits over both builds. The entries ``c_entry3_c6`` to
 SEED = 11 shows every point hit on each build it exists in, with these
 exceptions:
 
-* ``c_stall_2`` is hit on neither build, ``c_stall_1`` and ``c_stall_4`` are
-  missed on gf32, and ``c_stall_3`` and ``c_stall_5`` on gf64. The stall at a
-  boundary follows from the code's shifts, and no code of the test cases gives
-  a two-cycle stall. This is a known gap.
-* Of the same-cycle cases only ``c_limit_write_tlast`` is hit. No test times
-  an APB access to the stream beat that it meets, so the other seven are
-  known gaps.
+* ``c_stall_2`` is hit on neither build, ``c_stall_4`` is missed on gf32,
+  and ``c_stall_3`` and ``c_stall_5`` on gf64. The stall at a boundary
+  follows from the code's shifts, and no code of the test cases gives a
+  two-cycle stall. This is a known gap.
+* ``c_read_frames_conv_counting`` and ``c_read_frames_err_counting`` are not
+  hit. The test ``samecycle`` reads FRAMES_IN and FRAMES_OUT in the cycle
+  they count, but no test reads FRAMES_CONV or FRAMES_ERR in that cycle.
 
 Run time
 --------
