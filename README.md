@@ -46,109 +46,154 @@ the terminating layer.
 - Compressed CN messages (4L + Nb fields a row), two-stage two-minimum finder,
   delta-domain LLR update, and termination after tau consecutive valid layers.
 - Input buffering of the next frame during decoding, frame errors reported in
-  order, and backpressure on both streams.
+  order, and backpressure on both streams, with register slices at the output
+  stream and the gf32 input.
+- Bound checkers with concurrent assertions on every unit and on the ports,
+  and formal proofs of the hazard scoreboard and of frame order.
 
 The specification is in `doc/`: the interface (`doc/interface.rst`), the
 bit-exact decoding algorithm (`doc/algorithm.rst`), the microarchitecture
-(`doc/microarchitecture.rst`) and the design review (`doc/design_review.rst`).
+(`doc/microarchitecture.rst`), the design review (`doc/design_review.rst`)
+and the verification plan and its figures (`doc/verification.rst`).
 Software sees the block through `sw/fk_nbldpc_regs.h`.
 
 ## Commands
 
 | Command | What it does |
 | --- | --- |
-| `make test VARIANT=gf32 SEED=11` | CN unit testbench and the top-level Verilator testbench, every layer compared with the C reference model over DPI |
+| `make test VARIANT=gf32 SEED=11` | CN unit testbench, the top-level testbench with every layer compared with the C reference model over DPI, and the model's self-tests |
 | `make lint` | Verilator `-Wall` and slang on both builds, with and without the bound checkers |
 | `make elab` | The synthesis tool's design lint on both builds |
+| `make coverage` | Line, branch and cover-point figures from the data of the `make test` runs of both builds |
+| `make formal` | SymbiYosys proofs of the scoreboard, input frame order and output order and latency, at a small size |
+| `make mutants` | The thirty deliberate faults of `dv/mutants/table.rst`, each against its test |
+| `make sim-event VARIANT=gf32` | Top-level tests with every bound checker in the event-driven simulator |
+| `make synth` | Synthesis and timing of both builds at 96 MHz, slow corner |
 | `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000` | The bit-exact C model on BPSK over AWGN beside a floating-point min-max decoder |
-| `make rtlfer VARIANT=gf64 EBN0=3.5 FRAMES=300` | The RTL on noisy frames |
-| `make model-test` | Self-tests of the reference model |
+| `make rtlfer VARIANT=gf64 EBN0=3.5 FRAMES=300` | The RTL on noisy frames, with mismatches, iterations per frame and worst latency |
 | `python3 model/mkcode.py --q 32 --cols 30 --rows 4 -o codes/r087.json` | Builds a code table with galois |
 
-`.ci/run` installs what it needs and runs lint, test (both builds) and elab.
-The tools behind each step, and their versions, are listed in
-`tools/README.rst`.
+`.ci/run` installs what it needs, checks the tools (`make check-tools`) and
+runs lint, test (both builds), elab, coverage, formal and mutants. The tools
+behind each step, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
-All figures below were measured by `make test VARIANT=gf32 SEED=11` and
-`make test VARIANT=gf64 SEED=11` on the full codes (`dv/tests/cases/*/full.json`,
-30 x 4 and 16 x 4) at Imax = 8. Latency runs from the cycle the last input beat
-is accepted to the cycle the first output beat is valid, with the sink ready.
+Latency runs from the cycle the last input beat is accepted to the cycle the
+first output beat is valid, with the sink ready, on the full codes
+(`dv/tests/cases/*/full.json`, 30 x 4 and 16 x 4) at Imax = 8.
 
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Worst latency, frames running all 8 iterations (test `full8`) | 1,192 cycles | 2,115 cycles | 1,300 / 2,400 |
-| Worst latency in any test (test `stall` for gf64) | 1,192 cycles | 2,163 cycles | 1,300 / 2,400 |
-| Latency equal to the formula of the interface specification | every frame | every frame | every frame |
-| Back-to-back frame period at Imax = 8 (test `full8`) | 1,180 cycles, 378 Mb/s | 2,102 cycles, 276 Mb/s | 330 Mb/s (gf32) |
-| gf64 at 16 x 2 (`make test-top VARIANT=gf64 TB_CODES=dv/tests/cases/gf64/m2 TESTS=full8`) | | 1,047 cycles worst latency, 1,034 cycles a frame, 561 Mb/s | |
-| `make rtlfer VARIANT=gf64 EBN0=3.5 FRAMES=300` | | 0 of 300 frames in error, 0 mismatches with the model, 116,564 layers (about 1.5 iterations a frame), worst latency 473 cycles | |
-| CN unit testbench against the model (`test-cn`) | 8,282 checks | 8,282 checks | |
-| Top-level tests, every layer compared with the model | 14 of 14 | 15 of 15 | |
+| Worst latency, frames running all 8 iterations (`make test`, test `full8`) | 1,193 cycles | 2,115 cycles | 1,300 / 2,400 |
+| Worst latency in any test at Imax 8 or less (`make test`, test `stall` for gf64) | 1,193 cycles | 2,163 cycles | 1,300 / 2,400 |
+| Latency equal to the formula of the interface specification (`make test`) | every frame | every frame | every frame |
+| Back-to-back frame period at Imax = 8 (`make test`, test `full8`) | 1,180 cycles, 378 Mb/s | 2,102 cycles, 276 Mb/s | 330 Mb/s (gf32) |
+| gf64 at 16 x 2 (`make test-top VARIANT=gf64 TB_CODES=dv/tests/cases/gf64/m2 TESTS=full8`), measured before the timing rebalance and not run since | | 1,047 cycles worst latency, 1,034 cycles a frame, 561 Mb/s | |
+| Top-level tests, every layer compared with the model (`make test`) | 19 of 19 | 19 of 19 | |
+| CN unit testbench against the model (`make test`, `test-cn`) | 8,282 checks | 8,282 checks | |
+| `make rtlfer`, default points, 200 frames each | 0 mismatches; 8.00, 7.41 and 3.92 iterations a frame at 3.5, 4.0 and 4.5 dB; worst latency 1,192 | 0 mismatches; 7.90, 4.14 and 3.00 iterations a frame at 1.0, 1.5 and 2.0 dB; worst latency 2,115 | |
 
-`make lint` and `make elab` are clean on both builds.
-
-| Figure | gf32 | gf64 | Target |
-| --- | --- | --- | --- |
-| Eb/N0 at FER 1e-2, fixed-point model / floating point (`make fer`, 2,000 and 1,000 frames a point) | 4.43 / 4.15 dB | 1.47 / 1.10 dB | within 0.2 dB |
-| Worst setup slack at 96 MHz, slow corner, layout estimate (`make synth`) | +0.04 ns | +0.04 ns | 0 or more |
-| Worst setup slack, netlist before repair (`make synth`) | -3.11 ns | -2.88 ns | 0 or more |
-| Cells, area (`make synth`) | 2.05 M, 33.6 mm² | 3.00 M, 60.4 mm² | |
+The `make rtlfer` figures were measured before the gf32 channel scale of the
+interface specification changed to three times the bit LLR.
 
 The error-rate figures use `codes/r087.json` (gf32, 30 x 4) and
-`codes/r075.json` (gf64, 16 x 4), Imax = 8 and tau = M, and are interpolated
-between points. The crossing points were read from
-`make fer VARIANT=gf32 EBN0=4.0:0.25:5.0 FRAMES=2000` and
-`make fer VARIANT=gf64 EBN0=1.0:0.25:2.0 FRAMES=1000`.
+`codes/r075.json` (gf64, 16 x 4), Imax = 8 and tau = M, with the crossing of
+FER 1e-2 interpolated on the logarithm of the FER between points.
+
+| Figure | gf32 | gf64 | Target |
+| --- | --- | --- | --- |
+| Eb/N0 at FER 1e-2, fixed-point model / floating point, 20,000 frames a point (`make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000`) | 4.39 / 4.14 dB, gap 0.25 dB | not complete (see known issues) | gap of 0.2 dB or less |
+| The same, 2,000 (gf32) and 1,000 (gf64) frames a point (`make fer VARIANT=gf32 EBN0=4.0:0.125:4.5 FRAMES=2000`, `make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=1000`) | 4.40 / 4.15 dB, gap 0.25 dB | 1.47 / 1.10 dB, gap 0.37 dB | gap of 0.2 dB or less |
+| Average iterations a frame at 4.25 dB, fixed point / floating point (20,000 frames) | 5.2 / 2.5 | | |
+
+The fixed-point decoder counts iterations up to its terminating layer, which
+at tau = M lies one iteration of valid layers past convergence. The
+floating-point decoder stops at the end of the first iteration whose
+decisions satisfy every check.
+
+| Figure (`make synth`, slow corner, 96 MHz) | gf32 | gf64 | Target |
+| --- | --- | --- | --- |
+| Worst setup slack after repair, layout estimate, against the clock | +1.01 ns | +0.31 ns | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.64 ns | -2.03 ns | |
+| Critical path after repair | VN lane S3 (`group_winner_s3` to `vn_cn_v2c_s4`) | VN lane S2 (`first_s2` to `group_winner_s3`) | |
+| Cells (registers), area | 2.08 M (357 k), 34.0 mm² | 3.04 M (554 k), 60.8 mm² | |
+
+The synthesis constraints hold 1 ns of the period back as setup uncertainty,
+so that a path that meets there keeps that much for layout. The paths that
+miss before repair are the first-touch read of the gf32 input slots
+(`read_lane_addr_s1` to `ingest_vn_llr_s2`, a 31-to-1 word select per lane),
+the a posteriori read into the gf64 VN lane's S2, and the VN lane's S3. These
+are logic paths, not pure fan-out nets, and they meet only after the tool's
+repair (see the known issues).
+
+| Figure | gf32 | gf64 | Target |
+| --- | --- | --- | --- |
+| Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.6 % | 98.6 % / 98.9 % | 90 % each |
+| Test-plan cover points hit (`make coverage`) | all but three, listed in `doc/verification.rst` | | every point hit or listed |
+| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size | | |
+| Mutants (`make mutants`) | 26 of 30 killed, 2 proved equivalent, 2 waived | | at most 2 waived |
+| `.ci/run` on a clean clone, 8 cores | 33 minutes, all eleven steps passed | | 30 minutes |
 
 ## Known issues
 
 Each line gives the issue and its reason. Nothing listed here fails CI.
 
-- The fixed-point model is 0.28 dB (gf32) and 0.37 dB (gf64) from the
-  floating-point decoder at FER 1e-2, against a target of 0.2 dB. Two
-  decompression rules were tried (the paper's K = E_L, then the value entry L
-  gives each lane, which is specified now). In short trial runs
-  outside the make targets, exact values for the symbols outside the
-  compressed set came close to the target, so most of the remaining loss lies
-  in the compression itself. The target runs of 20,000
-  frames a point were not made.
-- Setup at 96 MHz is met only by the synthesis tool's layout estimate, by
-  0.04 ns. Timed as written, before repair, the netlist misses by 3.11 ns
-  (gf32, S9 hard decision and decision-array write in one stage) and 2.88 ns
-  (gf64, `m_axis_tready` into a 32-bit frame counter, and the S4 2-MF). These
-  paths are not yet rebalanced in the RTL.
-- Area is 33.6 mm² (gf32) and 60.4 mm² (gf64), mostly flops of the
-  a posteriori memory and input slots, which the microarchitecture keeps in
-  flops so a read sees a same-edge write.
+- The fixed-point model misses the error-rate target. With 20,000 frames a
+  point, gf32 crosses FER 1e-2 0.25 dB after the floating-point decoder (4.39
+  against 4.14 dB, `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000`).
+  gf64 is 0.37 dB behind on 1,000 frames a point. The value outside the
+  compressed set was tried as the paper's E_L, as entry L's value for each
+  lane (kept), and as that value plus a constant, and the channel scale, the
+  width of Q', the rounding of the scale and E of two-deviation entries were
+  swept (the fixed-point choices section of the decoding-algorithm chapter). Only the gf32 channel scale of three
+  times the bit LLR was kept, which narrowed the gf32 gap from 0.28 dB. The
+  sweeps point to the compression of the messages to L entries as the limit.
+- The gf64 run of 20,000 frames a point (`make fer VARIANT=gf64
+  EBN0=1.0:0.25:1.75 FRAMES=20000`) was started but not completed. Its first
+  point gave FER 0.826 (fixed point) and 0.0578 (floating point) at 1.0 dB.
+- gf64 keeps 0.31 ns of setup slack after the synthesis tool's repair, not the
+  1 ns that layout needs (`make synth`). The path is the VN lane's S2: the
+  a posteriori or first-touch word select, L - R, and the group minima of the
+  1-MF, with the VN lane's S3 close behind. Two rebalances of the lane were
+  made (all-pairs compares with one-hot selects, then a copy of the
+  first-touch flag per group and the scale before the permute, which was
+  worse and was not kept).
+- Before the tool's repair the netlists miss by 2.64 ns (gf32, the
+  first-touch read of the input slots) and 2.03 ns (gf64, the VN lane's S2).
+  These are logic paths, not pure fan-out nets.
+- `s_axis_tready` depends on `s_axis_tlast` in the same cycle, because a tlast
+  beat must be refused while its frame cannot start. The ingest's own
+  sequence counter still takes the input handshake into its carry chain
+  (1.4 ns of slack before repair in a synthesis of the stream units alone).
 - Place and route, equivalence of the netlists, gate-level simulation and
   the X-start reset check of the netlist have not been run (`make pnr` does
   not exist yet). The SRAM macro stand-ins used by synthesis have not been
   simulated.
-- CI runs lint, test, elab and the CN unit's share of the mutants. Coverage,
-  formal proofs of the scoreboard and frame order, and the other units'
-  mutants are not yet in CI, although every unit now runs at the top level.
-  A top-level mutant needs a rebuild of about five minutes.
-- `make rtlfer` reports the layers executed, not an average iteration count.
-- CI took 20 minutes on a loaded machine against an aim of ten, mostly two
-  Verilator builds of the full design (about 7 minutes per build and test
-  run) and the four CN unit mutants (about 4 minutes).
-- Of the top-level mutants run so far (`make mutants`, partial), m05 (APB
-  write strobe) survived the test `random`, and m07 (`fk_ram_1p`) was run
-  against the gf32 build, which does not use that wrapper, so its "survived"
-  says nothing. Both need a run against the right test and build (`apb`,
-  gf64). Rows m11 to m15, m17 to m19, m21, m22 and m24 to m30 have not been
-  run.
-- The testbench leaves one idle cycle between APB transfers, because
-  back-to-back transfers lost a `psel` assignment in Verilator, so
-  back-to-back APB access is not exercised.
-- Three same-cycle cases of the interface specification are not aimed at a
-  single cycle by a test: a CTRL write against a first beat, a slot write
-  against the status beat that ends its busy period, and ERROR cleared as a
-  flag is set.
-- The reset test does not check the ports in the cycle in which `rst_n`
-  falls, where random initial state before the first reset can show a port
-  high in simulation.
+- `.ci/run` took 33 minutes against an aim of 30, on a machine that was also
+  running synthesis and error-rate runs. The four Verilator builds of the
+  full design (two for the tests, two for the mutants) take about 20 minutes
+  each when run side by side.
+- Mutant rows m13 and m36 are waived: each changes the reset value of an
+  enable of registers that have no reset, and no port shows the difference
+  (found by reading the code, not proved). Rows m17 and m24 are proved
+  equivalent on the scaler alone. The proof on the whole bit store did not
+  finish.
+- No test sets TAU below M on a noisy frame and checks that CONVERGED may
+  then come with a failing check, as the interface specification now says.
+- The interface specification does not say whether a GEOM write in the cycle
+  of a first beat on that slot changes that frame's beat count. No test
+  covers it.
+- The cover point of a two-cycle scoreboard stall is not hit, because no code
+  of the test cases has such a block-row boundary.
+- The formal proofs run at one small size (GF(8), Z = 5, four lanes). The
+  ingest proof checks the stored symbol against the store's write port, not
+  against `s_axis_tdata`, no proof covers the gf64 metric store, and the
+  latency proof covers the output side only.
+- The `make rtlfer` figures were measured before the gf32 channel scale
+  changed.
 - The synthesis tool warns (MAP-008) of a multiplexer in front of a register
   it takes for a synchronizer. Its source has not been found.
+- Area is 34.0 mm² (gf32) and 60.8 mm² (gf64), mostly flops of the
+  a posteriori memory and input slots, which the microarchitecture keeps in
+  flops so a read sees a same-edge write.
