@@ -314,7 +314,17 @@ costs more than the finer step gains.
      - 1.10 dB
      - 0.37 dB
      - 0.2 dB
+   * - ``make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000``
+     - 4.39 dB
+     - 4.14 dB
+     - 0.25 dB
+     - 0.2 dB
+   * - ``make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000``
+     - 1.43 dB
+     - 1.08 dB
+     - 0.35 dB
+     - 0.2 dB
 
 The crossings are interpolated on the logarithm of the FER between points.
-Neither build meets the 0.2 dB target with these choices, and the runs of
-20,000 frames a point that the target asks for have not been made.
+Neither build meets the 0.2 dB target with these choices, at 1,000 or 2,000
+frames a point nor at the 20,000 that the target asks for.

@@ -103,7 +103,7 @@ FER 1e-2 interpolated on the logarithm of the FER between points.
 
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Eb/N0 at FER 1e-2, fixed-point model / floating point, 20,000 frames a point (`make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000`) | 4.39 / 4.14 dB, gap 0.25 dB | not complete (see known issues) | gap of 0.2 dB or less |
+| Eb/N0 at FER 1e-2, fixed-point model / floating point, 20,000 frames a point (`make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000`, `make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000`) | 4.39 / 4.14 dB, gap 0.25 dB | 1.43 / 1.08 dB, gap 0.35 dB | gap of 0.2 dB or less |
 | The same, 2,000 (gf32) and 1,000 (gf64) frames a point (`make fer VARIANT=gf32 EBN0=4.0:0.125:4.5 FRAMES=2000`, `make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=1000`) | 4.40 / 4.15 dB, gap 0.25 dB | 1.47 / 1.10 dB, gap 0.37 dB | gap of 0.2 dB or less |
 | Average iterations a frame at 4.25 dB, fixed point / floating point (20,000 frames) | 5.2 / 2.5 | | |
 
@@ -141,17 +141,14 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
 
 - The fixed-point model misses the error-rate target. With 20,000 frames a
   point, gf32 crosses FER 1e-2 0.25 dB after the floating-point decoder (4.39
-  against 4.14 dB, `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000`).
-  gf64 is 0.37 dB behind on 1,000 frames a point. The value outside the
+  against 4.14 dB, `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000`),
+  and gf64 0.35 dB (1.43 against 1.08 dB, the same run at 1.0 to 1.5 dB). The value outside the
   compressed set was tried as the paper's E_L, as entry L's value for each
   lane (kept), and as that value plus a constant, and the channel scale, the
   width of Q', the rounding of the scale and E of two-deviation entries were
   swept (the fixed-point choices section of the decoding-algorithm chapter). Only the gf32 channel scale of three
   times the bit LLR was kept, which narrowed the gf32 gap from 0.28 dB. The
   sweeps point to the compression of the messages to L entries as the limit.
-- The gf64 run of 20,000 frames a point (`make fer VARIANT=gf64
-  EBN0=1.0:0.25:1.75 FRAMES=20000`) was started but not completed. Its first
-  point gave FER 0.826 (fixed point) and 0.0578 (floating point) at 1.0 dB.
 - gf64 keeps 0.31 ns of setup slack after the synthesis tool's repair, not the
   1 ns that layout needs (`make synth`). The path is the VN lane's S2: the
   a posteriori or first-touch word select, L - R, and the group minima of the
