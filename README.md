@@ -142,11 +142,12 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
 - The fixed-point model misses the error-rate target. With 20,000 frames a
   point, gf32 crosses FER 1e-2 0.25 dB after the floating-point decoder (4.39
   against 4.14 dB, `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000`),
-  and gf64 0.35 dB (1.43 against 1.08 dB, the same run at 1.0 to 1.5 dB). The value outside the
-  compressed set was tried as the paper's E_L, as entry L's value for each
-  lane (kept), and as that value plus a constant, and the channel scale, the
-  width of Q', the rounding of the scale and E of two-deviation entries were
-  swept (the fixed-point choices section of the decoding-algorithm chapter). Only the gf32 channel scale of three
+  and gf64 0.35 dB after it (1.43 against 1.08 dB, the same run at 1.0 to
+  1.5 dB). The value outside the compressed set was tried as the paper's
+  E_L, as entry L's value for each lane (kept), and as that value plus a
+  constant. The channel scale, the width of Q', the rounding of the scale and
+  E of two-deviation entries were swept too (the fixed-point choices section
+  of the decoding-algorithm chapter). Only the gf32 channel scale of three
   times the bit LLR was kept, which narrowed the gf32 gap from 0.28 dB. The
   sweeps point to the compression of the messages to L entries as the limit.
 - gf64 keeps 0.31 ns of setup slack after the synthesis tool's repair, not the
