@@ -62,4 +62,21 @@ synth: $(VARIANTS:%=$(BUILD)/synth/%/summary.txt)
 $(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
 	$(SYNTH_RUN) $(TOP) rtl/fk_$*.f syn/fk_nbldpc_synth.sdc $(@D)
 
+# Reduced builds for layout and gate-level simulation: the variant's package
+# with NB_MAX set to REDUCED_NB_MAX, and the variant's list pointing to it.
+# Every other size stays as built, so the reduced build runs the same codes
+# of up to REDUCED_NB_MAX column blocks.
+REDUCED_NB_MAX ?= 4
+
+.PRECIOUS: $(BUILD)/reduced/%/fk_cfg_pkg.sv
+
+$(BUILD)/reduced/%/fk_cfg_pkg.sv: rtl/cfg/fk_cfg_%_pkg.sv
+	@mkdir -p $(@D)
+	grep -Eq '^ +localparam int unsigned NB_MAX = [0-9]+;$$' $<
+	sed -E 's/^( +localparam int unsigned NB_MAX = )[0-9]+;$$/\1$(REDUCED_NB_MAX);/' $< >$@
+
+$(BUILD)/reduced/%/rtl.f: rtl/fk_%.f $(BUILD)/reduced/%/fk_cfg_pkg.sv
+	grep -qx 'rtl/cfg/fk_cfg_$*_pkg.sv' $<
+	sed 's#^rtl/cfg/fk_cfg_$*_pkg.sv$$#$(BUILD)/reduced/$*/fk_cfg_pkg.sv#' $< >$@
+
 test: test-cn test-top model-test
