@@ -74,7 +74,7 @@ $(TB_MODEL_LIB): $(TB_MODEL_SRC) model/fk_model.h model/fk_chan.h model/fk_core.
 
 $(TB_BIN): $(TB_DEPS) $(TB_MODEL_LIB) $(TB_COVERAGE_SRC) dv/coverage/coverage.vlt
 	@mkdir -p $(TB_DIR)
-	verilator $(TB_VERILATOR_FLAGS) -Mdir $(TB_OBJ) -f rtl/fk_$(VARIANT).f -f rtl/fk_check.f \
+	verilator $(TB_VERILATOR_FLAGS) -Mdir $(TB_OBJ) $(addprefix -f ,$(TB_RTL_LISTS)) \
 	  $(TB_SV) dv/tb/fk_tb_dpi.cpp $(TB_COVERAGE_SRC) 2>&1 | tee $(TB_DIR)/build.log
 
 # code tables, committed with the commands that made them
