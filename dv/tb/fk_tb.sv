@@ -795,6 +795,7 @@ module fk_tb;
 
     // status beat
     check_status(fr);
+`ifndef FK_TB_NETLIST
     if (fr.decoded && (fr.cn_next != fr.layers || fr.llr_next != fr.layers)) begin
       fail($sformatf(
            "frame=%0d missing layers: model %0d, CN writes %0d, LLR writes %0d",
@@ -804,6 +805,7 @@ module fk_tb;
            fr.llr_next
            ));
     end
+`endif
     fr.t_status = cycle;
     fr.done = 1'b1;
     if (fr.decoded) begin
@@ -874,6 +876,9 @@ module fk_tb;
     return fr;
   endfunction
 
+  // A netlist has none of the internal write records, so a gate-level run
+  // compares the ports alone.
+`ifndef FK_TB_NETLIST
   // CN store write of every live layer
   function automatic void watch_cn();
     cn_write_t w;
@@ -958,6 +963,7 @@ module fk_tb;
       end
     end
   endfunction
+`endif
 
   // ports closed in reset and in the first cycle after it
   function automatic void check_closed();
@@ -965,6 +971,36 @@ module fk_tb;
     if (m_axis_tvalid) fail("m_axis_tvalid high in reset");
     if (pready) fail("pready high in reset");
   endfunction
+
+  // control outputs known from the first clock edge up to the first handshake
+  int known_in_reset;
+  int known_after_release;
+
+  initial begin
+    bit handshake;
+    known_in_reset = 0;
+    known_after_release = 0;
+    handshake = 1'b0;
+    while (!handshake) begin
+      @(posedge clk);
+      if ($isunknown({s_axis_tready, m_axis_tvalid, m_axis_tlast, pready, pslverr})) begin
+        fail($sformatf(
+             "control output unknown %s: s_axis_tready=%b m_axis_tvalid=%b m_axis_tlast=%b %s",
+             rst_n ? "after reset" : "in reset",
+             s_axis_tready,
+             m_axis_tvalid,
+             m_axis_tlast,
+             $sformatf("pready=%b pslverr=%b", pready, pslverr)
+             ));
+      end else if (!rst_n) begin
+        known_in_reset++;
+      end else begin
+        known_after_release++;
+      end
+      handshake = (s_axis_tvalid && s_axis_tready) || (m_axis_tvalid && m_axis_tready)
+          || (psel && penable && pready);
+    end
+  end
 
   initial begin
     errors = 0;
@@ -1010,8 +1046,10 @@ module fk_tb;
         watch_input();
         watch_apb();
         watch_output();
+`ifndef FK_TB_NETLIST
         watch_cn();
         watch_llr();
+`endif
       end
     end
   end
@@ -1113,6 +1151,9 @@ module fk_tb;
   endtask
 
   function automatic void end_test();
+    if (known_in_reset == 0 || known_after_release == 0) begin
+      fail("control outputs not seen known both in reset and after release");
+    end
     if (!block_idle()) begin
       fail($sformatf(
            "test ended with %0d frames queued and %0d in the block",
@@ -1125,6 +1166,8 @@ module fk_tb;
              test_name, frames_out, frames_decoded, cn_checked, llr_checked, beats_checked);
     $display("RESULT %s worst_latency=%0d worst_formula=%0d busy_terms=%0d", test_name,
              worst_latency, worst_formula, busy_terms);
+    $display("RESULT %s control_known_in_reset=%0d control_known_after_release=%0d", test_name,
+             known_in_reset, known_after_release);
     if (errors == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
@@ -1136,8 +1179,14 @@ module fk_tb;
 
   `include "fk_tb_tests.svh"
 
+  // The cells of a netlist take reset low from time 0 as a level. An RTL flop
+  // resets on the falling edge of rst_n, which the RTL run makes 1 ps in.
   initial begin
+`ifdef FK_TB_NETLIST
+    rst_n = 1'b0;
+`else
     rst_n = 1'b1;
+`endif
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
