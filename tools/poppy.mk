@@ -27,3 +27,71 @@ sim-event:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status
+
+# gate-level run of one top-level test on the synthesized netlist, from X
+GLS_SIZE ?= full
+GLS_TEST ?= $(if $(filter full,$(GLS_SIZE)),smoke,dr8)
+GLS_DIR = $(BUILD)/gls/$(GLS_SIZE)/$(VARIANT)
+GLS_LIBS = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+GLS_CELLS = $(GLS_LIBS)/sg13g2_stdcell/verilog
+GLS_SRAMS = $(GLS_LIBS)/sg13g2_sram/verilog
+GLS_SYNTH_DIR = $(if $(filter full,$(GLS_SIZE)),$(BUILD)/synth/$(VARIANT),$(BUILD)/synth/reduced/$(VARIANT))
+GLS_CFG_PKG = $(if $(filter full,$(GLS_SIZE)),rtl/cfg/fk_cfg_$(VARIANT)_pkg.sv,$(BUILD)/reduced/$(VARIANT)/fk_cfg_pkg.sv)
+GLS_SOURCES = $(GLS_CFG_PKG) rtl/fk_pkg.sv $(GLS_SYNTH_DIR)/$(TOP).v rtl/check/fk_nbldpc_check.sv \
+  -v $(GLS_CELLS)/sg13g2_udp.v -v $(GLS_CELLS)/sg13g2_stdcell.v \
+  -v $(GLS_SRAMS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  -v $(GLS_SRAMS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v -y $(GLS_SRAMS) +libext+.v \
+  dv/tb/fk_tb_pkg.sv dv/tb/fk_tb.sv dv/tb/fk_tb_dpi.cpp $(TB_MODEL_SRC)
+GLS_FLAGS = --timescale 1ps/1ps --top fk_tb --build-threads 2 -nospecify +define+FUNCTIONAL \
+  +define+FK_TB_NETLIST -Idv/tb -Imodel -I$(GLS_DIR)/include
+GLS_RUN_FLAGS = --seed $(SEED) --threads 1 --status $(GLS_DIR)/status.txt --status-ended
+GLS_ARGS = +TEST=$(GLS_TEST) +SEED=$(SEED) +CODES=$(TB_CODES) +OUTDIR=$(GLS_DIR)
+GLS_PERIOD_PS = 10416
+
+.PHONY: gls
+
+$(BUILD)/synth/reduced/%/summary.txt: $(BUILD)/reduced/%/rtl.f $(RTL_SOURCES) syn/fk_nbldpc.sdc \
+  syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
+	$(SYNTH_RUN) $(TOP) $< syn/fk_nbldpc_synth.sdc $(@D)
+
+# The SRAM models are taken in their functional form, because the timed form
+# reads its inputs through delayed copies that only the specify blocks drive.
+# The design is elaborated once alone to time the compile, since the run
+# compiles it again and reports no split.
+gls: $(GLS_SYNTH_DIR)/summary.txt
+	@test -n "$(PDK_ROOT)" || { echo "FAIL gls: PDK_ROOT is not set"; exit 1; }
+	@env time -f '' true 2>/dev/null || { echo "FAIL gls: GNU time is not on PATH"; exit 1; }
+	@mkdir -p $(GLS_DIR)/include
+	@touch $(GLS_DIR)/include/Vfk_tb__Dpi.h
+	@rm -f $(GLS_DIR)/status.txt $(GLS_DIR)/elab.time $(GLS_DIR)/sim.time
+	@log=$(GLS_DIR)/$(GLS_TEST).log; status=0; \
+	env time -f '%e %M' -o $(GLS_DIR)/elab.time poppy elab $(GLS_FLAGS) $(GLS_SOURCES) \
+	  > $(GLS_DIR)/elab.log 2>&1 || { echo "FAIL gls: elaboration (log $(GLS_DIR)/elab.log)"; exit 1; }; \
+	env time -f '%e %M' -o $(GLS_DIR)/sim.time poppy sim $(GLS_FLAGS) $(GLS_RUN_FLAGS) \
+	  $(GLS_SOURCES) $(GLS_ARGS) > $$log 2>&1; \
+	rc=$$?; \
+	read elab_s elab_kb < $(GLS_DIR)/elab.time; \
+	read sim_s sim_kb < $(GLS_DIR)/sim.time 2>/dev/null || sim_s=; \
+	finish=$$(awk '$$1 == "finish" { print $$2 }' $(GLS_DIR)/status.txt 2>/dev/null); \
+	if [ -n "$$finish" ] && [ -n "$$sim_s" ]; then \
+	  awk -v e=$$elab_s -v ek=$$elab_kb -v s=$$sim_s -v sk=$$sim_kb -v f=$$finish -v p=$(GLS_PERIOD_PS) \
+	    'BEGIN { c = int(f / p); r = (s > e) ? c / (s - e) : 0; \
+	      printf "compile %.0f s in %.1f GB, run with compile %.0f s in %.1f GB, %d cycles, %.0f cycles/s\n", \
+	        e, ek / 1048576, s, sk / 1048576, c, r }'; \
+	else \
+	  echo "FAIL gls: no end time or run time recorded"; status=1; \
+	fi; \
+	known=$$(sed -n 's/^RESULT $(GLS_TEST) control_known_in_reset=\([0-9]*\) control_known_after_release=\([0-9]*\)$$/\1 \2/p' $$log); \
+	if [ $$rc -ne 0 ] || ! grep -q "^TEST $(GLS_TEST) PASSED" $$log || grep -q "^ERROR" $$log; then \
+	  echo "FAIL $(GLS_TEST) on the $(GLS_SIZE) $(VARIANT) netlist (exit $$rc, log $$log)"; \
+	  grep -m 10 "^ERROR" -A 1 $$log; status=1; \
+	else \
+	  echo "PASS $(GLS_TEST) on the $(GLS_SIZE) $(VARIANT) netlist"; \
+	fi; \
+	set -- $$known; \
+	if [ $$# -eq 2 ] && [ $$1 -gt 0 ] && [ $$2 -gt 0 ]; then \
+	  echo "PASS reset from X: control outputs known at $$1 edges in reset and $$2 after release"; \
+	else \
+	  echo "FAIL reset from X: no control-output count in $$log"; status=1; \
+	fi; \
+	exit $$status
