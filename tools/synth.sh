@@ -15,6 +15,11 @@ rm -f "$list" "$out"/{run.json,log.txt,results.txt,estimate.txt,paths.txt,endpoi
 
 faults=()
 
+# stages of an earlier run would be taken for this one's
+if [[ -n ${SYNTH_STAGES:-} ]]; then
+  rm -rf "$SYNTH_STAGES"
+fi
+
 # the synthesis list is the simulation list with each RAM wrapper swapped for
 # the macro version beside it
 swapped=()
@@ -66,6 +71,9 @@ fi
 for report in results paths endpoints cells memories self_check clocks; do
   [[ -s $out/$report.txt ]] || faults+=("no $report report")
 done
+if [[ -n ${SYNTH_STAGES:-} && ! -s $SYNTH_STAGES/ladder.txt && ! -s $SYNTH_STAGES/ladder.txt.gz ]]; then
+  faults+=("no stages in $SYNTH_STAGES")
+fi
 
 if [[ ${#faults[@]} -ne 0 ]]; then
   tail -n 20 "$out/log.txt" 2>/dev/null || true
