@@ -4,11 +4,15 @@ ELAB_LINT := tools/gatesyn_lint.sh
 # synthesis and timing: top, file list, constraints, output folder
 SYNTH_RUN := tools/synth.sh
 
+# place and route with the OpenROAD flow scripts: top, netlist, flow
+# configuration, output folder
+PNR_RUN := tools/pnr.sh
+
 # event-driven simulation
 include tools/poppy.mk
 
 # every tool that a make target or CI step calls, by name on PATH
-TOOLS_NEEDED := verilator verilator_coverage slang gatesyn poppy sby yosys
+TOOLS_NEEDED := verilator verilator_coverage slang gatesyn laypnr poppy sby yosys
 
 .PHONY: check-tools
 

@@ -1,0 +1,126 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+top=$1
+out=$2
+seconds=$3
+
+reports=$out/reports/ihp-sg13g2/$top/base
+logs=$out/logs/ihp-sg13g2/$top/base
+results=$out/results/ihp-sg13g2/$top/base
+signoff=$reports/6_signoff.rpt
+corners=(slow fast)
+checks=(setup hold recovery removal)
+
+faults=()
+fault() {
+  faults+=("$*")
+}
+
+# the body of one section of the sign-off report, without its heading
+section() {
+  awk -v name="$1" '
+    /^== / { inside = (substr($0, 4) == name); if (inside) found = 1; next }
+    inside && NF { print }
+    END { exit !found }
+  ' "$signoff"
+}
+
+[[ -s $signoff ]] || { echo "$top: no sign-off report $signoff" >&2; exit 1; }
+for file in 6_final.v 6_final.def 6_final.gds 6_final.spef; do
+  [[ -s $results/$file ]] || fault "no $file"
+done
+
+# size
+size=$(section size) || fault "no size section"
+die=$(sed -nE 's/^die ([0-9.]+) x ([0-9.]+) um$/\1 x \2 um/p' <<<"$size")
+[[ -n $die ]] || fault "die size not understood"
+declare -A count area
+for kind in logic register macro physical; do
+  line=$(grep -E "^$kind cells [0-9]+ area [0-9.]+ um2$" <<<"$size" || true)
+  if [[ -z $line ]]; then
+    fault "no $kind cells in the size section"
+    continue
+  fi
+  read -r _ _ count[$kind] _ area[$kind] _ <<<"$line"
+done
+
+# wiring, from the design and the router's last report
+wiring=$(section wiring) || fault "no wiring section"
+if [[ $wiring =~ ^nets\ ([0-9]+)\ unrouted\ ([0-9]+)$ ]]; then
+  nets=${BASH_REMATCH[1]}
+  unrouted=${BASH_REMATCH[2]}
+else
+  fault "wiring section not understood: $wiring"
+fi
+drc=$(jq -r '.["detailedroute__route__drc_errors"] // empty' "$logs/5_2_route.json" 2>/dev/null || true)
+[[ $drc =~ ^[0-9]+$ ]] || fault "no count of routing violations in $logs/5_2_route.json"
+
+# worst slack of each check at each corner
+declare -A slack path
+for corner in "${corners[@]}"; do
+  for check in "${checks[@]}"; do
+    body=$(section "$check $corner") || { fault "no $check section for the $corner corner"; continue; }
+    if [[ $body =~ ^slack\ (-?[0-9.]+)\ ns\ from\ (.+)\ to\ (.+)$ ]]; then
+      slack[$check.$corner]=${BASH_REMATCH[1]}
+      path[$check.$corner]="${BASH_REMATCH[2]} to ${BASH_REMATCH[3]}"
+    else
+      fault "$check at the $corner corner not understood: ${body:-no path}"
+    fi
+  done
+done
+
+# every asynchronous pin must be reached by a recovery check
+pins=$(section "asynchronous pins") || fault "no section on asynchronous pins"
+if [[ $pins =~ ^pins\ ([0-9]+)\ checked\ ([0-9]+)$ ]]; then
+  async_pins=${BASH_REMATCH[1]}
+  async_checked=${BASH_REMATCH[2]}
+else
+  fault "asynchronous pins not understood: $pins"
+fi
+
+# run time and peak memory of each step, from the flow's timing lines
+steps=$(grep -h -E '^Elapsed time: .*Peak memory: [0-9]+KB\.$' "$logs"/*.log 2>/dev/null | wc -l)
+[[ $steps -ge 10 ]] || fault "only $steps timed steps in $logs"
+peak=$(grep -h -oE 'Peak memory: [0-9]+KB' "$logs"/*.log 2>/dev/null |
+  awk '{ kb = $3 + 0; if (kb > max) max = kb } END { printf "%.1f", max / 1048576 }')
+
+if [[ ${#faults[@]} -ne 0 ]]; then
+  for message in "${faults[@]}"; do
+    echo "$top: $message" >&2
+  done
+  exit 1
+fi
+
+# verdict
+misses=()
+[[ $unrouted -eq 0 ]] || misses+=("$unrouted unrouted nets")
+[[ $drc -eq 0 ]] || misses+=("$drc routing violations")
+[[ $async_pins -gt 0 && $async_checked -eq $async_pins ]] ||
+  misses+=("$async_checked of $async_pins asynchronous pins have a recovery check")
+for key in "${!slack[@]}"; do
+  if awk -v value="${slack[$key]}" 'BEGIN { exit !(value < 0) }'; then
+    misses+=("${key%.*} at the ${key#*.} corner by ${slack[$key]} ns")
+  fi
+done
+
+{
+  echo "design: $top, $results"
+  echo "verdict: $([[ ${#misses[@]} -eq 0 ]] && echo met || echo "missed (${misses[*]})")"
+  echo "die: $die"
+  echo "cells: $((count[logic] + count[register])) (${count[register]} registers), ${count[macro]} macros, ${count[physical]} fill and tap cells"
+  awk -v logic="${area[logic]}" -v register="${area[register]}" -v macro="${area[macro]}" \
+    'BEGIN { printf "area: %.0f um^2 of cells, of which macros %.0f um^2\n", logic + register + macro, macro }'
+  echo "nets: $nets, unrouted $unrouted"
+  echo "routing violations: $drc"
+  echo "asynchronous pins: $async_pins, $async_checked with a recovery check"
+  for corner in "${corners[@]}"; do
+    for check in "${checks[@]}"; do
+      echo "$check $corner: ${slack[$check.$corner]} ns, ${path[$check.$corner]}"
+    done
+  done
+  echo "run time: $seconds s, peak memory of a step $peak GB"
+} >"$out/summary.txt"
+cat "$out/summary.txt"
+
+[[ ${#misses[@]} -eq 0 ]]
