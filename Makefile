@@ -62,6 +62,27 @@ synth: $(VARIANTS:%=$(BUILD)/synth/%/summary.txt)
 $(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
 	$(SYNTH_RUN) $(TOP) rtl/fk_$*.f syn/fk_nbldpc_synth.sdc $(@D)
 
+# Layout of reduced builds at 96 MHz, slow and fast corners. A run is named
+# variant/top, and a unit of the design can be laid out alone by its module
+# name. The router reads syn/config.mk and syn/fk_nbldpc.sdc.
+PNR_RUNS ?= gf32/fk_nbldpc gf64/fk_ingest
+PNR_INPUTS := syn/config.mk syn/fk_nbldpc.sdc $(wildcard syn/*.tcl) $(PNR_DEPS)
+pnr_variant = $(patsubst %/,%,$(dir $1))
+
+.PHONY: pnr
+pnr: $(PNR_RUNS:%=$(BUILD)/pnr/%/summary.txt)
+
+.SECONDEXPANSION:
+
+# synthesis of the reduced build, with its inner stages kept for the
+# equivalence check
+$(BUILD)/pnr/%/synth/summary.txt: $$(BUILD)/reduced/$$(call pnr_variant,$$*)/rtl.f \
+    $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
+	SYNTH_STAGES=$(@D)/stages $(SYNTH_RUN) $(notdir $*) $< syn/fk_nbldpc_synth.sdc $(@D)
+
+$(BUILD)/pnr/%/summary.txt: $(BUILD)/pnr/%/synth/summary.txt $(PNR_INPUTS)
+	$(PNR_RUN) $(notdir $*) $(<D)/$(notdir $*).v syn/config.mk $(@D)
+
 # Reduced builds for layout and gate-level simulation: the variant's package
 # with NB_MAX set to REDUCED_NB_MAX, and the variant's list pointing to it.
 # Every other size stays as built, so the reduced build runs the same codes
