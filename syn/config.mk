@@ -29,6 +29,14 @@ export CORE_MARGIN = 20
 export MACRO_PLACE_HALO ?= 20 20
 export PDN_TCL = $(syn_dir)pdn.tcl
 
+# The input buffer of gf64 is nine tenths macro area, with pins along the long
+# edges of 48 macros. At 55 percent and a 20 um halo the channels between them
+# overflowed in global routing.
+ifeq ($(DESIGN_NAME),fk_ingest)
+  export CORE_UTILIZATION = 30
+  export MACRO_PLACE_HALO = 40 40
+endif
+
 # reset timing
 export PRE_FLOORPLAN_TCL = $(syn_dir)reset_untimed.tcl
 export PRE_CTS_TCL = $(syn_dir)reset_timed.tcl

@@ -3,6 +3,8 @@
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+set tie_high [lindex $::env(TIEHI_CELL_AND_PORT) 0]
+set tie_low [lindex $::env(TIELO_CELL_AND_PORT) 0]
 
 proc section {channel name} {
   puts $channel "\n== $name"
@@ -19,7 +21,7 @@ puts $report [format "core %.2f x %.2f um" [expr {[$core dx] / double($dbu)}] \
 
 set registers [dict create]
 foreach cell [all_registers -cells] {
-  dict set registers [get_full_name $cell] 1
+  dict set registers [sta::sta_to_db_inst $cell] 1
 }
 set counts [dict create logic 0 register 0 macro 0 physical 0]
 set areas [dict create logic 0.0 register 0.0 macro 0.0 physical 0.0]
@@ -30,7 +32,7 @@ foreach inst [$block getInsts] {
     set kind macro
   } elseif {[$master isFiller] || [$master getType] in {CORE_WELLTAP CORE_SPACER ENDCAP}} {
     set kind physical
-  } elseif {[dict exists $registers [$inst getName]]} {
+  } elseif {[dict exists $registers $inst]} {
     set kind register
   } else {
     set kind logic
@@ -61,6 +63,16 @@ foreach net [$block getNets] {
 }
 puts $report "nets $signal_nets unrouted $unrouted"
 
+# supply nets, macros' pins included
+section $report "power grid"
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net} message]} {
+    puts $report "$net open: [string map {\n { }} $message]"
+  } else {
+    puts $report "$net connected"
+  }
+}
+
 # timing by corner
 foreach corner $::env(CORNERS) {
   foreach {check delay group} {
@@ -79,11 +91,45 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# asynchronous pins that no recovery check reaches
+# Asynchronous pins and their recovery checks. Registers without a reset in
+# the source are mapped to cells whose reset pin is tied off, and those pins
+# are only counted. A pin without a check whose path starts at an input port is
+# listed by name, since the constraints may cut it on purpose.
 section $report "asynchronous pins"
-set pins [all_registers -async_pins]
-set checked [find_timing_paths -to $pins -path_delay max -path_group asynchronous \
-  -endpoint_path_count 1 -group_path_count [expr {[llength $pins] + 1}]]
-puts $report "pins [llength $pins] checked [llength $checked]"
+set tied 0
+set checked 0
+set from_ports {}
+set unchecked {}
+foreach pin [all_registers -async_pins] {
+  set net [[sta::sta_to_db_pin $pin] getNet]
+  set tie 0
+  if {$net ne "NULL"} {
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]
+          && [[[$iterm getInst] getMaster] getName] in [list $tie_high $tie_low]} {
+        set tie 1
+      }
+    }
+  }
+  if {$tie} {
+    incr tied
+  } elseif {[get_property $pin slack_max] < 1e20} {
+    incr checked
+  } else {
+    set starts [lsort -unique [get_full_name [get_fanin -to $pin -startpoints_only -flat]]]
+    if {[llength $starts] > 0 && [llength [get_ports -quiet $starts]] == [llength $starts]} {
+      lappend from_ports "[join $starts ,] [get_full_name $pin]"
+    } else {
+      lappend unchecked [get_full_name $pin]
+    }
+  }
+}
+puts $report "tied $tied checked $checked from_port [llength $from_ports] unchecked [llength $unchecked]"
+foreach line $from_ports {
+  puts $report "from port $line"
+}
+foreach pin [lrange $unchecked 0 19] {
+  puts $report "unchecked $pin"
+}
 
 close $report
