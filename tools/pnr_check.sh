@@ -56,6 +56,19 @@ fi
 drc=$(jq -r '.["detailedroute__route__drc_errors"] // empty' "$logs/5_2_route.json" 2>/dev/null || true)
 [[ $drc =~ ^[0-9]+$ ]] || fault "no count of routing violations in $logs/5_2_route.json"
 
+# supply nets
+grid=$(section "power grid") || fault "no power grid section"
+open_supplies=()
+for net in VDD VSS; do
+  if grep -qx "$net connected" <<<"$grid"; then
+    :
+  elif grep -q "^$net open: " <<<"$grid"; then
+    open_supplies+=("$net")
+  else
+    fault "no line on $net in the power grid section"
+  fi
+done
+
 # worst slack of each check at each corner
 declare -A slack path
 for corner in "${corners[@]}"; do
@@ -70,13 +83,21 @@ for corner in "${corners[@]}"; do
   done
 done
 
-# every asynchronous pin must be reached by a recovery check
+# every asynchronous pin that is not tied off must end a recovery check, or be
+# listed as reached from a port only
 pins=$(section "asynchronous pins") || fault "no section on asynchronous pins"
-if [[ $pins =~ ^pins\ ([0-9]+)\ checked\ ([0-9]+)$ ]]; then
-  async_pins=${BASH_REMATCH[1]}
+counts=$(head -n 1 <<<"$pins")
+if [[ $counts =~ ^tied\ ([0-9]+)\ checked\ ([0-9]+)\ from_port\ ([0-9]+)\ unchecked\ ([0-9]+)$ ]]; then
+  async_tied=${BASH_REMATCH[1]}
   async_checked=${BASH_REMATCH[2]}
+  async_from_port=${BASH_REMATCH[3]}
+  async_unchecked=${BASH_REMATCH[4]}
 else
-  fault "asynchronous pins not understood: $pins"
+  fault "asynchronous pins not understood: $counts"
+fi
+port_pins=$(sed -n 's/^from port //p' <<<"$pins" | awk '{ printf "%s%s from %s", sep, $2, $1; sep = ", " }')
+if [[ -n ${async_from_port:-} && $(grep -c '^from port ' <<<"$pins") -ne $async_from_port ]]; then
+  fault "asynchronous pins from a port do not match their count"
 fi
 
 # run time and peak memory of each step, from the flow's timing lines
@@ -96,8 +117,10 @@ fi
 misses=()
 [[ $unrouted -eq 0 ]] || misses+=("$unrouted unrouted nets")
 [[ $drc -eq 0 ]] || misses+=("$drc routing violations")
-[[ $async_pins -gt 0 && $async_checked -eq $async_pins ]] ||
-  misses+=("$async_checked of $async_pins asynchronous pins have a recovery check")
+[[ ${#open_supplies[@]} -eq 0 ]] || misses+=("supply nets not connected: ${open_supplies[*]}")
+[[ $async_unchecked -eq 0 ]] ||
+  misses+=("$async_unchecked asynchronous pins without a recovery check")
+[[ $async_checked -gt 0 ]] || misses+=("no recovery check at all")
 for key in "${!slack[@]}"; do
   if awk -v value="${slack[$key]}" 'BEGIN { exit !(value < 0) }'; then
     misses+=("${key%.*} at the ${key#*.} corner by ${slack[$key]} ns")
@@ -113,7 +136,8 @@ done
     'BEGIN { printf "area: %.0f um^2 of cells, of which macros %.0f um^2\n", logic + register + macro, macro }'
   echo "nets: $nets, unrouted $unrouted"
   echo "routing violations: $drc"
-  echo "asynchronous pins: $async_pins, $async_checked with a recovery check"
+  echo "supply nets: $([[ ${#open_supplies[@]} -eq 0 ]] && echo "VDD and VSS connected" || echo "open: ${open_supplies[*]}")"
+  echo "asynchronous pins: $async_checked with a recovery check, $async_unchecked without, $async_tied tied off, $async_from_port reached from a port only${port_pins:+ ($port_pins)}"
   for corner in "${corners[@]}"; do
     for check in "${checks[@]}"; do
       echo "$check $corner: ${slack[$check.$corner]} ns, ${path[$check.$corner]}"
