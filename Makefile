@@ -66,7 +66,7 @@ $(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_syn
 # variant/top, and a unit of the design can be laid out alone by its module
 # name. The router reads syn/config.mk and syn/fk_nbldpc.sdc.
 PNR_RUNS ?= gf32/fk_nbldpc gf64/fk_ingest
-PNR_INPUTS := syn/config.mk syn/fk_nbldpc.sdc $(wildcard syn/*.tcl) $(PNR_DEPS)
+PNR_INPUTS := syn/config.mk syn/fk_nbldpc.sdc $(wildcard syn/*.tcl) tools/pnr.sh tools/pnr_check.sh
 pnr_variant = $(patsubst %/,%,$(dir $1))
 
 .PHONY: pnr
