@@ -3,11 +3,19 @@
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
-set tie_high [lindex $::env(TIEHI_CELL_AND_PORT) 0]
-set tie_low [lindex $::env(TIELO_CELL_AND_PORT) 0]
 
 proc section {channel name} {
   puts $channel "\n== $name"
+}
+
+# a cell with an output and no signal input drives a constant
+proc drives_constant {master} {
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] eq "SIGNAL" && [$mterm getIoType] eq "INPUT"} {
+      return 0
+    }
+  }
+  return 1
 }
 
 # sizes
@@ -105,8 +113,7 @@ foreach pin [all_registers -async_pins] {
   set tie 0
   if {$net ne "NULL"} {
     foreach iterm [$net getITerms] {
-      if {[$iterm isOutputSignal]
-          && [[[$iterm getInst] getMaster] getName] in [list $tie_high $tie_low]} {
+      if {[$iterm isOutputSignal] && [drives_constant [[$iterm getInst] getMaster]]} {
         set tie 1
       }
     }
