@@ -71,6 +71,9 @@ pnr_variant = $(patsubst %/,%,$(dir $1))
 
 .PHONY: pnr
 pnr: $(PNR_RUNS:%=$(BUILD)/pnr/%/summary.txt)
+	@for summary in $^; do grep -q '^verdict: met$$' $$summary || { echo "$$summary: $$(grep '^verdict: ' $$summary)"; exit 1; }; done
+
+.PRECIOUS: $(BUILD)/pnr/%/synth/summary.txt
 
 .SECONDEXPANSION:
 
