@@ -24,7 +24,9 @@ netlist=$(realpath "$netlist")
 config=$(realpath "$config")
 rm -rf "$out"/{results,logs,reports,objects} "$out"/{flow.log,summary.txt}
 
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$out"
+# The flow's steps write files that its make does not know as targets, so it
+# runs one job at a time, even under make -j.
+flow=(make -j1 -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$out"
   FLOW_VARIANT=base DESIGN_NAME="$top" PNR_NETLIST="$netlist"
   NUM_CORES="$cores" OPENROAD_EXE="$router")
 
