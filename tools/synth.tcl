@@ -35,7 +35,12 @@ close $channel
 read_rtl -top $top $sources
 read_sdc $sdc
 
-synthesize
+# inner stages for the equivalence check, when a folder is given
+set options {}
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne {}} {
+  lappend options -stages $env(SYNTH_STAGES)
+}
+synthesize {*}$options
 
 write_netlist $out/$top.v
 report_results > $out/results.txt
