@@ -4,11 +4,15 @@ ELAB_LINT := tools/gatesyn_lint.sh
 # synthesis and timing: top, file list, constraints, output folder
 SYNTH_RUN := tools/synth.sh
 
+# equivalence of a netlist and its RTL: top, synthesis list, netlist, stages
+# folder of the synthesis that made it, output folder, clocks
+EQUIV_RUN := tools/equiv.sh
+
 # event-driven simulation
 include tools/poppy.mk
 
 # every tool that a make target or CI step calls, by name on PATH
-TOOLS_NEEDED := verilator verilator_coverage slang gatesyn poppy sby yosys
+TOOLS_NEEDED := verilator verilator_coverage slang gatesyn poppy eqcheck sby yosys
 
 .PHONY: check-tools
 
