@@ -35,10 +35,10 @@ close $channel
 read_rtl -top $top $sources
 read_sdc $sdc
 
-# inner stages for the equivalence check, when a folder is given
+# inner stages for the equivalence checker, where a folder is given
 set options {}
-if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne {}} {
-  lappend options -stages $env(SYNTH_STAGES)
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne {}} {
+  lappend options -stages $::env(SYNTH_STAGES)
 }
 synthesize {*}$options
 
