@@ -32,7 +32,7 @@ fail() {
 # inputs
 [[ -s $list ]] || fail "no file list $list"
 [[ -s $netlist ]] || fail "no netlist"
-[[ -s $stages/ladder.txt && -s $stages/hints.lec ]] || fail "no stages in $stages"
+[[ -s $stages/ladder.txt || -s $stages/ladder.txt.gz ]] || fail "no stages in $stages"
 for library in "${libraries[@]}"; do
   [[ -s $library ]] || fail "no library $library"
 done
