@@ -15,6 +15,8 @@ clocks=("$@")
 threads=${EQUIV_THREADS:-8}
 budget=${EQUIV_BUDGET:-3600}
 memory=${EQUIV_MEMORY_GB:-16}
+reset=${EQUIV_RESET:-}
+reset_cycles=${EQUIV_RESET_CYCLES:-4}
 
 ref=$(readlink -f "$PDK_ROOT")/ihp-sg13g2/libs.ref
 libraries=(
@@ -119,6 +121,17 @@ golden_x=${EQUIV_GOLDEN_X:-free}
 [[ $golden_x == free || $golden_x == dont_care ]] || fail "EQUIV_GOLDEN_X is $golden_x"
 open_values=$(grep -E '^(x|z|undriven|full_case|parallel_case) ' "$work/in/findings.txt" || true)
 
+# A reset, given as input=level, lets the checker start both designs from it.
+# Without one every power-up state of the netlist is compared, which can leave
+# a difference deep in the logic without an answer.
+reset_key=
+if [[ -n $reset ]]; then
+  [[ $reset =~ ^[A-Za-z_][A-Za-z0-9_]*=[01]$ ]] || fail "EQUIV_RESET is $reset, not input=level"
+  [[ $reset_cycles =~ ^[1-9][0-9]*$ ]] || fail "EQUIV_RESET_CYCLES is $reset_cycles"
+  grep -Eq "^ *input +${reset%=*};" "$work/in/ref.v" || fail "reset ${reset%=*} is no input of $top"
+  reset_key="{${reset%=*}: ${reset#*=}}"
+fi
+
 quote() {
   local item joined=
   for item in "$@"; do
@@ -135,6 +148,10 @@ quote() {
   echo "verilog_design2_top: '$top'"
   echo "liberty_files: $(quote "${libraries[@]}")"
   echo "mode: replace"
+  if [[ -n $reset_key ]]; then
+    echo "reset: $reset_key"
+    echo "reset_cycles: $reset_cycles"
+  fi
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: $(quote "${clocks[@]}")"
@@ -197,6 +214,7 @@ fi
   echo "verdict: ${verdict:-none}, $meaning (exit $status)"
   echo "claim: ${claim:-none}"
   echo "clocks: ${clocks[*]}"
+  echo "reset: ${reset:-none}${reset:+, held for $reset_cycles clocks}"
   echo "cells without an output taken out of the netlist copy: ${removed:-none}"
   echo "golden_x: $golden_x"
   echo "open values in the reference: $(if [[ -n $open_values ]]; then paste -sd ',' - <<<"$open_values" | sed 's/,/, /g'; else echo none; fi)"
