@@ -18,18 +18,19 @@ memory=${EQUIV_MEMORY_GB:-16}
 reset=${EQUIV_RESET:-}
 reset_cycles=${EQUIV_RESET_CYCLES:-4}
 
+# a check that cannot be carried out ends as the checker's own "could not run"
+fail() {
+  echo "$netlist: $*" >&2
+  exit 5
+}
+
+[[ -n ${PDK_ROOT:-} ]] || fail "PDK_ROOT is not set"
 ref=$(readlink -f "$PDK_ROOT")/ihp-sg13g2/libs.ref
 libraries=(
   "$ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib"
   "$ref/sg13g2_sram/lib/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib"
   "$ref/sg13g2_sram/lib/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib"
 )
-
-# a check that cannot be carried out ends as the checker's own "could not run"
-fail() {
-  echo "$netlist: $*" >&2
-  exit 5
-}
 
 # inputs
 [[ -s $list ]] || fail "no file list $list"
