@@ -8,11 +8,15 @@ SYNTH_RUN := tools/synth.sh
 # configuration, output folder
 PNR_RUN := tools/pnr.sh
 
+# equivalence of a netlist and its RTL: top, synthesis list, netlist, stages
+# folder of the synthesis that made it, output folder, clocks
+EQUIV_RUN := tools/equiv.sh
+
 # event-driven simulation
 include tools/poppy.mk
 
 # every tool that a make target or CI step calls, by name on PATH
-TOOLS_NEEDED := verilator verilator_coverage slang gatesyn laypnr poppy sby yosys
+TOOLS_NEEDED := verilator verilator_coverage slang gatesyn laypnr poppy eqcheck sby yosys
 
 .PHONY: check-tools
 
