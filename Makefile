@@ -69,9 +69,13 @@ PNR_RUNS ?= gf32/fk_nbldpc gf64/fk_ingest
 PNR_INPUTS := syn/config.mk syn/fk_nbldpc.sdc $(wildcard syn/*.tcl) tools/pnr.sh tools/pnr_check.sh
 pnr_variant = $(patsubst %/,%,$(dir $1))
 
+# Each layout is followed by the equivalence check of its routed netlist, and
+# the whole by the gate-level test of the full netlist (gls).
 .PHONY: pnr
-pnr: $(PNR_RUNS:%=$(BUILD)/pnr/%/summary.txt)
-	@for summary in $^; do grep -q '^verdict: met$$' $$summary || { echo "$$summary: $$(grep '^verdict: ' $$summary)"; exit 1; }; done
+pnr: $(PNR_RUNS:%=$(BUILD)/pnr/%/summary.txt) $(PNR_RUNS:%=$(BUILD)/pnr/%/equiv/summary.txt) gls
+	@for summary in $(PNR_RUNS:%=$(BUILD)/pnr/%/summary.txt); do \
+	  grep -q '^verdict: met$$' $$summary || { echo "$$summary: $$(grep '^verdict: ' $$summary)"; exit 1; }; \
+	done
 
 .PRECIOUS: $(BUILD)/pnr/%/synth/summary.txt
 
@@ -85,6 +89,11 @@ $(BUILD)/pnr/%/synth/summary.txt: $$(BUILD)/reduced/$$(call pnr_variant,$$*)/rtl
 
 $(BUILD)/pnr/%/summary.txt: $(BUILD)/pnr/%/synth/summary.txt $(PNR_INPUTS)
 	$(PNR_RUN) $(notdir $*) $(<D)/$(notdir $*).v syn/config.mk $(@D)
+
+# the routed netlist against the RTL of the synthesis list
+$(BUILD)/pnr/%/equiv/summary.txt: $(BUILD)/pnr/%/summary.txt tools/equiv.sh
+	$(EQUIV_RUN) $(notdir $*) $(BUILD)/pnr/$*/synth/rtl_syn.f \
+	  $(BUILD)/pnr/$*/results/ihp-sg13g2/$(notdir $*)/base/6_final.v $(BUILD)/pnr/$*/synth/stages $(@D) clk
 
 # Reduced builds for layout and gate-level simulation: the variant's package
 # with NB_MAX set to REDUCED_NB_MAX, and the variant's list pointing to it.
