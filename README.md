@@ -92,10 +92,7 @@ first output beat is valid, with the sink ready, on the full codes
 | gf64 at 16 x 2 (`make test-top VARIANT=gf64 TB_CODES=dv/tests/cases/gf64/m2 TESTS=full8`), measured before the timing rebalance and not run since | | 1,047 cycles worst latency, 1,034 cycles a frame, 561 Mb/s | |
 | Top-level tests, every layer compared with the model (`make test`) | 19 of 19 | 19 of 19 | |
 | CN unit testbench against the model (`make test`, `test-cn`) | 8,282 checks | 8,282 checks | |
-| `make rtlfer`, default points, 200 frames each | 0 mismatches; 8.00, 7.41 and 3.92 iterations a frame at 3.5, 4.0 and 4.5 dB; worst latency 1,192 | 0 mismatches; 7.90, 4.14 and 3.00 iterations a frame at 1.0, 1.5 and 2.0 dB; worst latency 2,115 | |
-
-The `make rtlfer` figures were measured before the gf32 channel scale of the
-interface specification changed to three times the bit LLR.
+| `make rtlfer VARIANT=gf32` and `make rtlfer VARIANT=gf64`, default points, 200 frames each, full codes of the test cases | 0 mismatches; FER 1.00, 0.63 and 0.005, 8.00, 7.30 and 3.75 iterations a frame at 3.5, 4.0 and 4.5 dB; worst latency 1,193 | 0 mismatches; FER 0.83, 0 and 0, 7.86, 4.05 and 3.00 iterations a frame at 1.0, 1.5 and 2.0 dB; worst latency 2,115 | |
 
 The error-rate figures use `codes/r087.json` (gf32, 30 x 4) and
 `codes/r075.json` (gf64, 16 x 4), Imax = 8 and tau = M, with the crossing of
@@ -188,8 +185,6 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   ingest proof checks the stored symbol against the store's write port, not
   against `s_axis_tdata`, no proof covers the gf64 metric store, and the
   latency proof covers the output side only.
-- The `make rtlfer` figures were measured before the gf32 channel scale
-  changed.
 - The synthesis tool warns (MAP-008) of a multiplexer in front of a register
   it takes for a synchronizer. Its source has not been found.
 - Area is 34.0 mm² (gf32) and 60.8 mm² (gf64), mostly flops of the
