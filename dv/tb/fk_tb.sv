@@ -183,6 +183,12 @@ module fk_tb;
   // Back-to-back transfers with nonblocking assignments put two updates of psel in one
   // time step, and the simulator committed them out of order.
   longint apb_last_cycle;
+  bit apb_prot_junk;
+
+  // The first access after a reset may see wait states, because pready stays low for
+  // three cycles after rst_n rises. The test resetwait checks that access on its own.
+  bit apb_wait_after_reset;
+  bit apb_reset_strict;
 
   task automatic apb_align();
     if (($time - CLK_HALF_PS) % (2 * CLK_HALF_PS) == 0) #1;
@@ -198,6 +204,7 @@ module fk_tb;
     paddr = addr[APB_ADDR_W-1:0];
     pwdata = data;
     pstrb = write ? strb : 4'h0;
+    pprot = apb_prot_junk ? 3'($urandom) : 3'b000;
     @(posedge clk);
     #1 penable = 1'b1;
     do @(posedge clk); while (!pready);
@@ -280,6 +287,8 @@ module fk_tb;
   int src_wait;
   int src_gap_pct;
   bit src_early;
+  bit src_tuser_flip;
+  bit src_pad_junk;
 
   function automatic tb_frame new_frame(int code, int slot, frame_kind_e kind, int ebn0_mdb);
     tb_frame fr;
@@ -304,6 +313,17 @@ module fk_tb;
     s_axis_tdata  <= junk;
     s_axis_tuser  <= 1'($urandom);
     s_axis_tlast  <= 1'($urandom);
+  endfunction
+
+  // bits that the decoder ignores: gf32 bits 127:120 and the unused symbols of a last beat
+  function automatic void pad_junk(inout bit [383:0] beat, input int code, input int index);
+    int symbols;
+    if (Q != 32) return;
+    beat[127:120] = 8'($urandom);
+    symbols = dv_code_param(code, CODE_N) - int'(IN_SYMS_PER_BEAT) * index;
+    for (int i = 0; i < int'(IN_SYMS_PER_BEAT); i++) begin
+      if (i >= symbols) beat[30*i+:30] = 30'($urandom);
+    end
   endfunction
 
   task automatic source_step();
@@ -339,9 +359,10 @@ module fk_tb;
       source_idle();
     end else begin
       dv_frame_beat(src_frame.id, src_beat, beat);
+      if (src_pad_junk) pad_junk(beat, src_frame.code, src_beat);
       s_axis_tvalid <= 1'b1;
       s_axis_tdata <= beat[IN_W-1:0];
-      s_axis_tuser <= 1'(src_frame.slot);
+      s_axis_tuser <= 1'(src_frame.slot) ^ 1'(src_tuser_flip && src_beat != 0);
       s_axis_tlast <= src_beat == src_frame.send_beats - 1;
       s_frame_id <= src_frame.id;
     end
@@ -356,6 +377,8 @@ module fk_tb;
     src_frame = null;
     src_gap_pct = 0;
     src_early = 1'b0;
+    src_tuser_flip = 1'b0;
+    src_pad_junk = 1'b0;
     forever begin
       @(posedge clk);
       source_step();
@@ -998,10 +1021,14 @@ module fk_tb;
         check_closed();
         scoreboard_reset();
         rst_low_seen = 1'b1;
+        apb_wait_after_reset = !apb_reset_strict;
       end else begin
         if (rst_low_seen) begin
           check_closed();
+        end else if (psel && penable && !pready && !apb_wait_after_reset) begin
+          fail("pready low in an access phase outside reset");
         end
+        if (psel && penable && pready) apb_wait_after_reset = 1'b0;
         rst_low_seen = 1'b0;
         apb_back_to_back += psel && !penable && apb_prev_done;
         apb_prev_done = psel && penable && pready;
@@ -1145,6 +1172,9 @@ module fk_tb;
     pwdata = '0;
     pstrb = '0;
     pprot = '0;
+    apb_prot_junk = 1'b0;
+    apb_wait_after_reset = 1'b0;
+    apb_reset_strict = 1'b0;
     test_done = 1'b0;
     if (!$value$plusargs("TRACE=%d", trace)) trace = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
