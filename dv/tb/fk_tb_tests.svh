@@ -1373,6 +1373,269 @@ task automatic test_apbquiet();
   if (apb_back_to_back == count_before) fail("test setup: no back-to-back APB transfers");
 endtask
 
+// frames for the termination rule at TAU < M, picked from model probes at tau = M
+localparam int TAU_STOP_FAILING = 0;
+localparam int TAU_ONE_SHORT = 1;
+localparam int TAU_EARLY_RUN = 2;
+localparam int TAU_THETA_ONLY = 3;
+localparam int TAU_CASES = 4;
+
+int tau_case_seed[TAU_CASES];
+int tau_case_ebn0[TAU_CASES];
+int tau_case_value[TAU_CASES];
+
+// first layer from Z - 1 on whose run reaches tau, or -1; which 0 the rule, 1 theta alone
+function automatic int run_stop(int handle, int layers, int tau, int which);
+  for (int t = int'(Z) - 1; t < layers; t++) begin
+    if (dv_model_run(handle, t, which) >= tau) return t;
+  end
+  return -1;
+endfunction
+
+// syndrome of the model decisions of a fresh decode at imax and tau
+function automatic int decode_syndrome(int code, int ebn0, int frame_seed, int imax, int tau,
+                                       output int term, output int converged);
+  int id;
+  int handle;
+  int iters;
+  int dec[N_CAP];
+  int syndrome;
+  id = dv_frame_new(code, KIND_AWGN, ebn0, frame_seed);
+  handle = dv_frame_decode(id, 0, imax, tau);
+  dv_model_result(handle, dec, term, iters, converged);
+  syndrome = dv_frame_syndrome(id, dec);
+  dv_frame_free(id);
+  return syndrome;
+endfunction
+
+task automatic search_tau_frames(input int code, input int imax);
+  int ebn0[4];
+  int nb;
+  int mb;
+  int m;
+  int id;
+  int handle;
+  int layers;
+  int term;
+  int iters;
+  int converged;
+  int dec[N_CAP];
+  int best;
+  int early;
+  int probes;
+  int found;
+  int stop_term;
+  int stop_converged;
+  nb = dv_code_param(code, CODE_NB);
+  mb = dv_code_param(code, CODE_MB);
+  m = mb * int'(Z);
+  ebn0 = (Q == 32) ? '{3500, 3750, 4000, 3250} : '{1000, 1250, 1500, 2000};
+  foreach (tau_case_seed[c]) tau_case_seed[c] = -1;
+  probes = 0;
+  for (int s = 1; s <= 200; s++) begin
+    found = 0;
+    foreach (tau_case_seed[c]) found += tau_case_seed[c] >= 0;
+    if (found == TAU_CASES) break;
+    foreach (ebn0[e]) begin
+      id = dv_frame_new(code, KIND_AWGN, ebn0[e], s);
+      handle = dv_frame_decode(id, 0, imax, m);
+      probes++;
+      layers = dv_model_scan(handle, nb, int'(Z), mb);
+      dv_model_result(handle, dec, term, iters, converged);
+      best = 0;
+      early = 0;
+      for (int t = 0; t < layers; t++) begin
+        if (t >= int'(Z) - 1 && dv_model_run(handle, t, 0) > best) best = dv_model_run(handle, t, 0);
+        if (t < int'(Z) - 1 && dv_model_run(handle, t, 0) > early) early = dv_model_run(handle, t, 0);
+      end
+
+      // stopped by the counter on decisions that fail a check
+      if (tau_case_seed[TAU_STOP_FAILING] < 0 && best >= 2 && best < m) begin
+        if (decode_syndrome(code, ebn0[e], s, imax, best, stop_term, stop_converged) > 0
+            && stop_converged != 0) begin
+          tau_case_seed[TAU_STOP_FAILING] = s;
+          tau_case_ebn0[TAU_STOP_FAILING] = ebn0[e];
+          tau_case_value[TAU_STOP_FAILING] = best;
+        end
+      end
+
+      // longest run one short of tau, all Imax iterations
+      if (tau_case_seed[TAU_ONE_SHORT] < 0 && converged == 0 && best >= 2 && best <= m - 2) begin
+        if (decode_syndrome(code, ebn0[e], s, imax, best + 1, stop_term, stop_converged) > 0
+            && stop_converged == 0) begin
+          tau_case_seed[TAU_ONE_SHORT] = s;
+          tau_case_ebn0[TAU_ONE_SHORT] = ebn0[e];
+          tau_case_value[TAU_ONE_SHORT] = best + 1;
+        end
+      end
+
+      // tau reached before layer Z - 1 and lost on it
+      if (tau_case_seed[TAU_EARLY_RUN] < 0 && early >= 2 && dv_model_run(handle, int'(Z) - 1, 0
+          ) < early) begin
+        tau_case_seed[TAU_EARLY_RUN] = s;
+        tau_case_ebn0[TAU_EARLY_RUN] = ebn0[e];
+        tau_case_value[TAU_EARLY_RUN] = early;
+      end
+
+      // theta alone reaches tau before the rule does
+      if (tau_case_seed[TAU_THETA_ONLY] < 0) begin
+        for (int tau = m - 1; tau >= 2; tau--) begin
+          int theta_stop;
+          int rule_stop;
+          theta_stop = run_stop(handle, layers, tau, 1);
+          rule_stop  = run_stop(handle, layers, tau, 0);
+          if (theta_stop >= 0 && (rule_stop < 0 || theta_stop < rule_stop)) begin
+            tau_case_seed[TAU_THETA_ONLY] = s;
+            tau_case_ebn0[TAU_THETA_ONLY] = ebn0[e];
+            tau_case_value[TAU_THETA_ONLY] = tau;
+            break;
+          end
+        end
+      end
+      dv_frame_free(id);
+    end
+  end
+  $display("RESULT %s search: %0d probes, seed, Eb/N0 and TAU of each case: %0d %0d %0d, %0d %0d %0d, %0d %0d %0d, %0d %0d %0d",
+           test_name, probes, tau_case_seed[0], tau_case_ebn0[0], tau_case_value[0],
+           tau_case_seed[1], tau_case_ebn0[1], tau_case_value[1], tau_case_seed[2],
+           tau_case_ebn0[2], tau_case_value[2], tau_case_seed[3], tau_case_ebn0[3],
+           tau_case_value[3]);
+endtask
+
+// stop layer and convergence by the termination rule, from a fresh decode's scanned runs;
+// the model's own stop must agree
+function automatic void rule_expectation(int code, int ebn0, int frame_seed, int imax, int tau,
+                                         output int term, output int converged,
+                                         output int twin_id);
+  int handle;
+  int layers;
+  int model_term;
+  int model_iters;
+  int model_converged;
+  int dec[N_CAP];
+  int m;
+  int stop;
+  m = dv_code_param(code, CODE_MB) * int'(Z);
+  twin_id = dv_frame_new(code, KIND_AWGN, ebn0, frame_seed);
+  handle = dv_frame_decode(twin_id, 0, imax, tau);
+  layers = dv_model_scan(handle, dv_code_param(code, CODE_NB), int'(Z), dv_code_param(
+                         code, CODE_MB));
+  dv_model_result(handle, dec, model_term, model_iters, model_converged);
+  stop = run_stop(handle, layers, (tau < m) ? tau : m, 0);
+  term = (stop >= 0) ? stop : imax * m - 1;
+  converged = stop >= 0;
+  if (model_term != term || model_converged != converged) begin
+    fail($sformatf(
+         "model stop at TAU %0d: layer %0d converged %0d, the rule on its runs gives layer %0d converged %0d",
+         tau,
+         model_term,
+         model_converged,
+         term,
+         converged
+         ));
+  end
+endfunction
+
+// noisy frames at TAU < M that do not converge, one a case, back to back with backpressure
+task automatic test_tausmall();
+  int small_code;
+  int full_code;
+  int imax;
+  int m;
+  int names_found;
+  string names[TAU_CASES];
+  tb_frame frames[TAU_CASES];
+  int twins[TAU_CASES];
+  int want_term[TAU_CASES];
+  int want_converged[TAU_CASES];
+  int conv_frames;
+  int syndrome;
+  tb_frame junk;
+  small_code = load_code("small");
+  full_code = load_code("full");
+  imax = 6;
+  m = dv_code_param(small_code, CODE_MB) * int'(Z);
+  names = '{"stop on a failing check", "run one short of tau", "run lost on layer Z - 1",
+            "theta alone would stop"};
+  search_tau_frames(small_code, imax);
+  configure_slot(0, small_code);
+  configure_slot(1, full_code);
+  src_gap_pct = 10;
+  sink_ready_pct = 50;
+  names_found = 0;
+  for (int c = 0; c < TAU_CASES; c++) begin
+    frames[c] = null;
+    twins[c] = -1;
+    if (tau_case_seed[c] < 0) begin
+      fail($sformatf("bounded model search found no frame for the case: %s", names[c]));
+      continue;
+    end
+    names_found++;
+    rule_expectation(small_code, tau_case_ebn0[c], tau_case_seed[c], imax, tau_case_value[c],
+                     want_term[c], want_converged[c], twins[c]);
+    write_limits(imax, tau_case_value[c]);
+    frames[c] = new_frame_seed(small_code, 0, KIND_AWGN, tau_case_ebn0[c], tau_case_seed[c]);
+    send(frames[c]);
+    wait_sent();
+  end
+
+  // widest ITERS and LAYER, then a few failing frames of the full code at a small TAU
+  write_limits(15, dv_code_param(full_code, CODE_MB) * int'(Z) - 1);
+  junk = new_frame(full_code, 1, KIND_JUNK, 0);
+  send(junk);
+  wait_sent();
+  write_limits(8, 3);
+  send_batch(full_code, 1, KIND_AWGN, (Q == 32) ? 3000 : 1000, 3);
+  wait_idle();
+
+  // status at the ports against the rule, and the checks left failing
+  for (int c = 0; c < TAU_CASES; c++) begin
+    if (frames[c] == null) continue;
+    if (!frames[c].done || !frames[c].decoded) begin
+      fail($sformatf("%s: frame %0d not decoded", names[c], frames[c].index));
+      continue;
+    end
+    if (frames[c].term_layer != want_term[c] || frames[c].converged != want_converged[c]
+        || frames[c].iters != want_term[c] / m + 1) begin
+      fail($sformatf(
+           "%s: frame %0d LAYER %0d CONVERGED %0d ITERS %0d, the rule gives %0d %0d %0d",
+           names[c],
+           frames[c].index,
+           frames[c].term_layer,
+           frames[c].converged,
+           frames[c].iters,
+           want_term[c],
+           want_converged[c],
+           want_term[c] / m + 1
+           ));
+    end
+    syndrome = dv_frame_syndrome(twins[c], frames[c].rx_dec);
+    dv_frame_free(twins[c]);
+    $display("RESULT %s %s: frame %0d TAU %0d stop layer %0d converged %0d, %0d checks failing",
+             test_name, names[c], frames[c].index, frames[c].tau, frames[c].term_layer,
+             frames[c].converged, syndrome);
+    if ((c == TAU_STOP_FAILING || c == TAU_ONE_SHORT) && syndrome <= 0) begin
+      fail($sformatf("test setup: %s: frame %0d decisions fail no check", names[c],
+                     frames[c].index));
+    end
+  end
+  if (frames[TAU_STOP_FAILING] != null && frames[TAU_STOP_FAILING].converged != 1) begin
+    fail("frame stopped on a failing check is not CONVERGED");
+  end
+  if (frames[TAU_ONE_SHORT] != null && frames[TAU_ONE_SHORT].term_layer != imax * m - 1) begin
+    fail("frame one layer short of tau stopped before the last layer at Imax");
+  end
+  if (junk.iters != 15 || junk.converged != 0) begin
+    fail($sformatf("test setup: channel junk at Imax 15: ITERS %0d CONVERGED %0d", junk.iters,
+                   junk.converged));
+  end
+  conv_frames = 0;
+  foreach (done_q[i]) conv_frames += done_q[i].decoded && done_q[i].converged != 0;
+  expect_register("FRAMES_CONV", ADDR_FRAMES_CONV, conv_frames);
+  if (names_found != TAU_CASES) fail($sformatf("%0d of %0d cases found", names_found, TAU_CASES));
+  write_limits(int'(IMAX_DEFAULT), int'(TAU_DEFAULT));
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -1395,6 +1658,7 @@ task automatic run_test(input string name);
     "column": test_column();
     "samecycle": test_samecycle();
     "apbquiet": test_apbquiet();
+    "tausmall": test_tausmall();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
