@@ -1636,6 +1636,239 @@ task automatic test_tausmall();
   write_limits(int'(IMAX_DEFAULT), int'(TAU_DEFAULT));
 endtask
 
+// counter reads in the cycle a status beat counts return the old value
+task automatic test_countread();
+  int small_code;
+  int value;
+  int count_before;
+  bit err;
+  tb_frame fr;
+  small_code = load_code("small");
+  configure_slot(0, small_code);
+  src_gap_pct = 0;
+
+  // FRAMES_CONV with a converged frame
+  sink_held = 1'b1;
+  sink_pulse_at = -1;
+  fr = new_frame(small_code, 0, KIND_CLEAN, 0);
+  send(fr);
+  step_to_status();
+  count_before = conv_count;
+  transfer_with_status(1'b0, ADDR_FRAMES_CONV, 0, value, err);
+  expect_same_cycle("FRAMES_CONV read with a converged status beat", fr.t_status);
+  if (fr.converged == 0) fail("test setup: noiseless frame not converged");
+  if (value != count_before) begin
+    fail($sformatf("FRAMES_CONV read with a converged status beat: %0d, expected %0d", value,
+                   count_before));
+  end
+  sink_held = 1'b0;
+  wait_idle();
+  expect_register("FRAMES_CONV after the status beat", ADDR_FRAMES_CONV, count_before + 1);
+
+  // FRAMES_ERR with an error frame
+  sink_held = 1'b1;
+  sink_pulse_at = -1;
+  fr = new_frame(small_code, 0, KIND_CLEAN, 0);
+  fr.send_beats = 2;
+  send(fr);
+  step_to_status();
+  count_before = err_count;
+  transfer_with_status(1'b0, ADDR_FRAMES_ERR, 0, value, err);
+  expect_same_cycle("FRAMES_ERR read with an error status beat", fr.t_status);
+  if (!fr.err_len) fail("test setup: two-beat frame without ERR_LEN");
+  if (value != count_before) begin
+    fail($sformatf("FRAMES_ERR read with an error status beat: %0d, expected %0d", value,
+                   count_before));
+  end
+  sink_held = 1'b0;
+  wait_idle();
+  expect_register("FRAMES_ERR after the status beat", ADDR_FRAMES_ERR, count_before + 1);
+endtask
+
+// GEOM written during a frame on a slot that is not VALID; the frame keeps the beat count of
+// its first beat
+task automatic test_geomlate();
+  int small_code;
+  int full_code;
+  int small_beats;
+  int full_beats;
+  tb_frame fr;
+  small_code = load_code("small");
+  full_code = load_code("full");
+  small_beats = dv_code_param(small_code, CODE_BEATS);
+  full_beats = dv_code_param(full_code, CODE_BEATS);
+  configure_slot(0, small_code);
+  reg_write(slot_addr(1, 'h4), code_geom(small_code));
+  src_gap_pct = 0;
+  sink_ready_pct = 60;
+
+  // tlast on the first beat's count: ERR_SLOT alone
+  fr = held_frame(small_code, 1, small_beats, 3);
+  wait_held(fr);
+  reg_write(slot_addr(1, 'h4), code_geom(full_code));
+  fr.hold_until = cycle;
+  wait_idle();
+  if (!fr.err_slot || fr.err_len) begin
+    fail($sformatf("frame on the old count: ERR_SLOT %0d ERR_LEN %0d, expected 1 0", fr.err_slot,
+                   fr.err_len));
+  end
+
+  // tlast on the new count: ERR_LEN and ERR_SLOT
+  fr = held_frame(small_code, 1, small_beats, 3);
+  wait_held(fr);
+  reg_write(slot_addr(1, 'h4), code_geom(small_code));
+  fr.hold_until = cycle;
+  wait_idle();
+  if (!fr.err_slot || !fr.err_len) begin
+    fail($sformatf("frame on the new count: ERR_SLOT %0d ERR_LEN %0d, expected 1 1", fr.err_slot,
+                   fr.err_len));
+  end
+
+  // the same with a write before the last beat, and a good frame behind
+  reg_write(slot_addr(1, 'h4), code_geom(full_code));
+  fr = held_frame(full_code, 1, full_beats, full_beats - 1);
+  wait_held(fr);
+  reg_write(slot_addr(1, 'h4), code_geom(small_code));
+  fr.hold_until = cycle;
+  send_batch(small_code, 0, KIND_AWGN, (Q == 32) ? 3500 : 1250, 1);
+  wait_idle();
+  if (!fr.err_slot || fr.err_len) begin
+    fail($sformatf("full-length frame: ERR_SLOT %0d ERR_LEN %0d, expected 1 0", fr.err_slot,
+                   fr.err_len));
+  end
+  expect_register("GEOM[1] at the end", slot_addr(1, 'h4), code_geom(small_code));
+endtask
+
+// inputs that the decoder ignores: tuser after the first beat, gf32 padding bits, pprot and
+// paddr bits 1:0
+task automatic test_ignored();
+  int small_code;
+  int full_code;
+  int small_beats;
+  tb_frame clean_q[$];
+  tb_frame limit_q[$];
+  tb_frame fr;
+  small_code = load_code("small");
+  full_code = load_code("full");
+  small_beats = dv_code_param(small_code, CODE_BEATS);
+  apb_prot_junk = 1'b1;
+  configure_slot(0, full_code);
+  configure_slot(1, small_code);
+  src_tuser_flip = 1'b1;
+  src_pad_junk = 1'b1;
+  src_gap_pct = 10;
+  sink_ready_pct = 70;
+
+  // later beats carry the other slot
+  clean_q.push_back(new_frame(full_code, 0, KIND_CLEAN, 0));
+  clean_q.push_back(new_frame(small_code, 1, KIND_CLEAN, 0));
+  foreach (clean_q[i]) send(clean_q[i]);
+  send_batch(small_code, 1, KIND_AWGN, (Q == 32) ? 3500 : 1250, 2);
+  send_batch(full_code, 0, KIND_AWGN, (Q == 32) ? 4000 : 1250, 1);
+  fr = new_frame(full_code, 0, KIND_ZERO, 0);
+  clean_q.push_back(fr);
+  send(fr);
+  wait_sent();
+
+  // slot 1 not VALID: ERR_SLOT whatever the later beats say
+  reg_write(slot_addr(1, 0), 0);
+  fr = new_frame(small_code, 1, KIND_CLEAN, 0);
+  send(fr);
+  clean_q.push_back(new_frame(full_code, 0, KIND_CLEAN, 0));
+  send(clean_q[clean_q.size()-1]);
+  wait_idle();
+  if (!fr.err_slot || fr.err_len) begin
+    fail($sformatf("frame on the slot that is not VALID: ERR_SLOT %0d ERR_LEN %0d, expected 1 0",
+                   fr.err_slot, fr.err_len));
+  end
+  foreach (clean_q[i]) begin
+    if (!clean_q[i].decoded) fail($sformatf("noiseless frame %0d not decoded", clean_q[i].index));
+    check_noiseless(clean_q[i]);
+  end
+
+  // registers through byte addresses
+  reg_write(ADDR_IMAX | 3, 5);
+  expect_register("IMAX at byte 1", ADDR_IMAX | 1, 5);
+  expect_register("IMAX", ADDR_IMAX, 5);
+  reg_write(ADDR_TAU | 2, int'(Z) + 17);
+  expect_register("TAU at byte 3", ADDR_TAU | 3, int'(Z) + 17);
+  expect_register("ID at byte 2", 'h2, {24'h464b01, VARIANT_CODE});
+  reg_write(slot_addr(1, 'h4) | 1, code_geom(full_code));
+  expect_register("GEOM[1] at byte 2", slot_addr(1, 'h4) | 2, code_geom(full_code));
+  reg_write(shift_addr(1, 2, 3) | 3, 7);
+  expect_register("SHIFT[1][2][3]", shift_addr(1, 2, 3), 7);
+  for (int i = 0; i < 2; i++) begin
+    limit_q.push_back(new_frame(full_code, 0, KIND_AWGN, (Q == 32) ? 3500 : 1000));
+    send(limit_q[i]);
+  end
+  send_length(full_code, 1, KIND_CLEAN, 0, code_of_slot_beats(1));
+  wait_idle();
+  foreach (limit_q[i]) begin
+    if (limit_q[i].imax != 5 || limit_q[i].tau != int'(Z) + 17) begin
+      fail($sformatf("test setup: frame %0d sampled IMAX %0d TAU %0d", limit_q[i].index,
+                     limit_q[i].imax, limit_q[i].tau));
+    end
+  end
+  src_tuser_flip = 1'b0;
+  src_pad_junk = 1'b0;
+  write_limits(int'(IMAX_DEFAULT), int'(TAU_DEFAULT));
+  apb_prot_junk = 1'b0;
+endtask
+
+// an access phase in the second cycle after rst_n rises, which must see no wait state
+task automatic test_resetwait();
+  int waits;
+  int value;
+  bit completed;
+  int small_code;
+  small_code = load_code("small");
+  configure_slot(0, small_code);
+  write_limits(5, int'(Z) + 2);
+  apb_reset_strict = 1'b1;
+  for (int round = 0; round < 2; round++) begin
+    apb_align();
+    #(CLK_HALF_PS) rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // setup phase in the first cycle after reset
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = APB_ADDR_W'(ADDR_IMAX);
+    pstrb = 4'h0;
+    @(posedge clk);
+    #1 penable = 1'b1;
+    waits = 0;
+    @(posedge clk);
+    while (!pready && waits < 8) begin
+      waits++;
+      @(posedge clk);
+    end
+    value = prdata;
+    completed = pready;
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    if (!completed) fail("read in the second cycle after reset never completed");
+    if (waits != 0) begin
+      fail($sformatf("read in the second cycle after reset: %0d wait states, expected none",
+                     waits));
+    end
+    if (value != int'(IMAX_DEFAULT)) begin
+      fail($sformatf("IMAX read after reset: %0d, expected %0d", value, IMAX_DEFAULT));
+    end
+    @(posedge clk);
+  end
+  apb_reset_strict = 1'b0;
+
+  // the block decodes after the reset
+  revalidate_slot(0, small_code);
+  send_batch(small_code, 0, KIND_CLEAN, 0, 1);
+  wait_idle();
+  foreach (done_q[i]) check_noiseless(done_q[i]);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -1659,6 +1892,10 @@ task automatic run_test(input string name);
     "samecycle": test_samecycle();
     "apbquiet": test_apbquiet();
     "tausmall": test_tausmall();
+    "countread": test_countread();
+    "geomlate": test_geomlate();
+    "ignored": test_ignored();
+    "resetwait": test_resetwait();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
