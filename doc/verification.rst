@@ -6,6 +6,147 @@ unit testbench (``test-cn``) and the top-level testbench (``test-top``), which
 compares every layer with the C reference model. The bound checkers in
 ``rtl/check/`` are compiled into both, with assertions on.
 
+Top-level tests
+---------------
+
+The top-level testbench drives the two streams and APB at the ports of one
+build. On every frame it checks the compressed CN message and the a posteriori
+write-back of each layer against the model, in the cycle the latency formula
+gives, then the decisions, the status word and the output order. It also
+checks the latency formula at the first output beat, the acceptance rules of
+the first beat and of the tlast beat, that an output beat holds while
+``m_axis_tready`` is low, that ``pready`` is high in every access phase
+outside reset, and that a frame converged at tau = M has a zero syndrome. The
+first access after a reset is left out of the ``pready`` check, because the
+test ``resetwait`` checks it. The registers of an idle block are compared with
+the testbench's shadows at the end of every test. Both builds run the same
+list (``dv/tests/cases/tests_gf32.txt`` and ``tests_gf64.txt``).
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``smoke``
+     - Noiseless frames of the small and full codes on both slots, decisions
+       equal to the codeword sent.
+   * - ``random``
+     - Noisy frames of the full code at three Eb/N0 points on random slots,
+       with gaps at the source and backpressure, and TAU lowered to Z + 9
+       while frames are in the block.
+   * - ``full8``
+     - Frames that run all eight iterations back to back, with the latency
+       target and the gf32 throughput target.
+   * - ``stall``
+     - A code whose block-row boundary stalls issue for the full hazard span.
+   * - ``busyout``
+     - A short frame behind a long one with a slow sink, so that the first
+       output beat waits for the previous status beat.
+   * - ``errframes``
+     - Early and late tlast, a slot that is not VALID, and both at once,
+       among good frames and behind a held sink. ERROR flags and their
+       clearing.
+   * - ``apb``
+     - Unmapped and read-only addresses, strobes, reserved bits, ranges,
+       table writes while VALID or busy, VALID cleared while busy, and IMAX
+       and TAU written in the cycle a tlast beat is accepted.
+   * - ``apbquiet``
+     - Every table entry of both slots written and read back, refused writes
+       that change nothing, and back-to-back transfers.
+   * - ``reset``
+     - Reset in the middle of an input frame, of decoding and of output, with
+       an APB write and a first beat in the first cycle after it.
+   * - ``switch``
+     - Frames of two codes of different shapes alternating under
+       backpressure, and one slot reloaded between them.
+   * - ``theta0``
+     - Noiseless frames at TAU from 1 to M max, stopping at layer
+       max(Z - 1, tau - 1).
+   * - ``saturated``
+     - Channel values at the rails, toward the all-zero word and mixed.
+   * - ``lastlayer``
+     - A frame whose valid-layer counter is reset on the last layer at Imax,
+       and one that converges on that layer.
+   * - ``dr1``
+     - A frame converging on its last layer at Imax with the next frame right
+       behind it.
+   * - ``dr4``
+     - A frame that theta alone would stop early, and converged frames at
+       tau = M whose decisions are checked against H after the run.
+   * - ``dr8``
+     - A code whose layer 0 reads the last symbol of the frame.
+   * - ``ties``, ``column``
+     - Frames built to give equal m1 values and two m1 minima in one lane on
+       first touch.
+   * - ``samecycle``
+     - The rows of the same-cycle table of the interface specification.
+   * - ``tausmall``
+     - Noisy frames of the small code at TAU < M and Imax 6 that do not
+       converge: one stopped by the counter on decisions that fail a check,
+       one whose longest run is one layer short of tau, one whose run reaches
+       tau before layer Z - 1 and breaks on it, and one that theta alone
+       would stop early. Each is picked by model probes, its stop layer is
+       rebuilt from the model's trace by the termination rule, and the
+       status at the ports and FRAMES_CONV are checked against it. A frame
+       of channel junk at Imax 15 gives the widest ITERS and LAYER, and
+       noisy frames of the full code run at TAU 3.
+   * - ``countread``
+     - FRAMES_CONV and FRAMES_ERR read in the cycle a status beat counts.
+   * - ``geomlate``
+     - GEOM written during a frame on a slot that is not VALID. The frame
+       keeps the beat count of its first beat.
+   * - ``ignored``
+     - ``s_axis_tuser`` flipped after the first beat, random gf32 padding
+       bits (127 to 120 and the unused symbols of the last beat), random
+       ``pprot``, and registers reached with paddr bits 1:0 set.
+   * - ``resetwait``
+     - A read whose access phase is the second cycle after ``rst_n`` rises,
+       which must complete without a wait state, twice, then a decoded
+       frame.
+
+The frames that ``tausmall`` picks with SEED = 11 are these (small codes,
+Imax 6, ``make test``). Every one ended at the layer that the termination
+rule gives, with the status at the ports equal to the model's.
+
+.. list-table:: Frames of ``tausmall``
+   :header-rows: 1
+
+   * - Case
+     - gf32: TAU, stop layer, CONVERGED, checks failing
+     - gf64: TAU, stop layer, CONVERGED, checks failing
+   * - Stop on a failing check
+     - 2, 345, 1, 59
+     - 7, 729, 1, 8
+   * - Longest run one short of tau
+     - 3, 557, 0, 53
+     - 8, 755, 0, 9
+   * - Run reaching tau before layer Z - 1
+     - 2, 90, 1, 48
+     - 2, 81, 1, 73
+   * - Theta alone would stop earlier
+     - 6, 385, 1, 8
+     - 3, 137, 1, 53
+
+With SEED = 11, ``make test-top`` passes 23 tests on each build. The test
+``resetwait`` fails on both builds and is listed as a known issue in both
+test lists. ``pready`` stays low in the second and third cycles after
+``rst_n`` rises, so a read whose access phase is the second cycle takes two
+wait states. The interface specification allows ``pready`` to be low only in
+reset and in the first cycle after it. The test ``reset`` waits up to eight
+cycles for that access and does not see the difference.
+
+These behaviours of the interface specification have no top-level test:
+
+* SEQ wrapping at 2^16 and the counters at 2^32. Reaching the wrap of SEQ
+  takes 65,536 frames, and the testbench keeps the record of every frame.
+* A frame decoded on a slot with SHIFT or MULT entries that were never
+  written. The testbench compares every layer with the model and has no mode
+  that checks only that such a frame completes.
+* A GEOM write in the cycle of a first beat on a slot that is not VALID. The
+  interface specification does not say which beat count the frame takes.
+* gf64 codes with Mb = 3, and codes with Nb other than 4 and the maximum. No
+  code of the test cases has that shape.
+
 Coverage
 --------
 
@@ -113,8 +254,10 @@ exceptions:
   follows from the code's shifts, and no code of the test cases gives a
   two-cycle stall. This is a known gap.
 * ``c_read_frames_conv_counting`` and ``c_read_frames_err_counting`` are not
-  hit. The test ``samecycle`` reads FRAMES_IN and FRAMES_OUT in the cycle
-  they count, but no test reads FRAMES_CONV or FRAMES_ERR in that cycle.
+  hit in that run. The test ``samecycle`` reads FRAMES_IN and FRAMES_OUT in
+  the cycle they count. The test ``countread``, which reads FRAMES_CONV and
+  FRAMES_ERR in that cycle, was added later, and ``make coverage`` has not
+  been run with it.
 
 Run time
 --------
