@@ -46,5 +46,10 @@ export PLACE_DENSITY ?= 0.65
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 0.2
 
+# Repair aims 0.3 ns past the clock, because the estimate it works on came out
+# 0.25 ns late against the routed parasitics on the long wires of the gf64
+# input buffer's 3 mm die.
+export SETUP_SLACK_MARGIN = 0.3
+
 # finish
 export POST_FINAL_REPORT_TCL = $(syn_dir)signoff.tcl
