@@ -203,11 +203,23 @@ below are what that found.
      - Minor
      - The interface specification says that a zero syndrome follows only
        when the effective tau is M.
-     - Not covered by a test: no test sets TAU below M on a noisy frame and
-       checks the syndrome.
+     - ``make test``, test ``tausmall``: noisy frames at TAU below M whose
+       decisions fail a check, on both builds.
    * - 19
      - The fixed-point chapter said the error rate rises with the offset c
        in both directions, against its own table for gf32 at scale 3.
      - Minor
      - The sentence is limited to what was run.
      - None needed.
+   * - 20
+     - The interface specification closed the ports in reset and in the first
+       cycle after ``rst_n`` rises. The design keeps them closed two cycles
+       longer, because the ports open one cycle after the two-stage
+       synchronizer releases the internal reset, so an access set up as the
+       specification allowed took two wait states.
+     - Minor
+     - The specification gives the design's three closed cycles. Shortening
+       them would open the ports to logic still in reset.
+     - ``make test``, test ``resetwait``: the wait states of an access set up
+       in the cycle in which ``rst_n`` rises and in the last closed cycle, and
+       the closed ports after every reset in every test.

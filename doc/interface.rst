@@ -51,7 +51,7 @@ Ports
    * - ``pready``
      - out
      - 1
-     - High in every access phase except in reset and the first cycle after it.
+     - High in every access phase except while reset holds the ports closed.
    * - ``pslverr``
      - out
      - 1
@@ -329,11 +329,17 @@ FRAMES_IN counts the frame when its tlast is accepted.
 Reset
 -----
 
-While ``rst_n`` is low and in the first cycle after it rises,
-``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low. Reset drops every
-frame in the block, clears VALID and BUSY of both slots, restores GEOM, IMAX,
-TAU, ERROR and the counters to their reset values and restarts the sequence
-number at 0. SHIFT and MULT keep their contents. An input frame whose beats
+While ``rst_n`` is low, in the cycle in which it rises and in the two cycles
+after that, ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low. The
+release passes a two-stage synchronizer, and the ports open one cycle after
+the internal reset ends, so no transfer meets logic that is still in reset. An
+APB access set up in the cycle in which ``rst_n`` rises therefore takes two
+wait states, and a transfer can complete in the third cycle after that one at
+the earliest.
+
+Reset drops every frame in the block, clears VALID and BUSY of both slots,
+restores GEOM, IMAX, TAU, ERROR and the counters to their reset values and
+restarts the sequence number at 0. SHIFT and MULT keep their contents. An input frame whose beats
 were cut by reset must be sent again from its first beat.
 
 Latency

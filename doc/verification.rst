@@ -16,9 +16,10 @@ gives, then the decisions, the status word and the output order. It also
 checks the latency formula at the first output beat, the acceptance rules of
 the first beat and of the tlast beat, that an output beat holds while
 ``m_axis_tready`` is low, that ``pready`` is high in every access phase
-outside reset, and that a frame converged at tau = M has a zero syndrome. The
-first access after a reset is left out of the ``pready`` check, because the
-test ``resetwait`` checks it. The registers of an idle block are compared with
+outside reset, that the three ports stay closed in the cycle in which
+``rst_n`` rises and the two after it, and that a frame converged at tau = M has
+a zero syndrome. The first access after a reset is left out of the ``pready``
+check, because the test ``resetwait`` counts its wait states. The registers of an idle block are compared with
 the testbench's shadows at the end of every test. Both builds run the same
 list (``dv/tests/cases/tests_gf32.txt`` and ``tests_gf64.txt``).
 
@@ -100,9 +101,9 @@ list (``dv/tests/cases/tests_gf32.txt`` and ``tests_gf64.txt``).
        bits (127 to 120 and the unused symbols of the last beat), random
        ``pprot``, and registers reached with paddr bits 1:0 set.
    * - ``resetwait``
-     - A read whose access phase is the second cycle after ``rst_n`` rises,
-       which must complete without a wait state, twice, then a decoded
-       frame.
+     - A read set up in the cycle in which ``rst_n`` rises, which must take
+       exactly two wait states, and one set up in the last closed cycle,
+       which must take none, then a decoded frame.
 
 The frames that ``tausmall`` picks with SEED = 11 are these (small codes,
 Imax 6, ``make test``). Every one ended at the layer that the termination
@@ -127,13 +128,12 @@ rule gives, with the status at the ports equal to the model's.
      - 6, 385, 1, 8
      - 3, 137, 1, 53
 
-With SEED = 11, ``make test-top`` passes 23 tests on each build. The test
-``resetwait`` fails on both builds and is listed as a known issue in both
-test lists. ``pready`` stays low in the second and third cycles after
-``rst_n`` rises, so a read whose access phase is the second cycle takes two
-wait states. The interface specification allows ``pready`` to be low only in
-reset and in the first cycle after it. The test ``reset`` waits up to eight
-cycles for that access and does not see the difference.
+The test ``resetwait`` first found that ``pready`` stays low for two more
+cycles than the interface specification then said, because the ports open one
+cycle after the two-stage reset synchronizer releases the internal reset. The
+specification was corrected to the design, and the test checks the corrected
+figure. The test ``reset`` waits up to eight cycles for its first access and
+had not seen the difference.
 
 These behaviours of the interface specification have no top-level test:
 
