@@ -13,6 +13,9 @@ module fk_tb;
   // constants A and X of the latency formula, as the interface specification gives them
   localparam int FORMULA_A = (Q == 32) ? 2 : 4;
   localparam int FORMULA_X = 14;
+
+  // the cycle in which rst_n rises and the two after it keep the ports closed
+  localparam int RESET_CLOSED_CYCLES = 3;
   localparam real RATE_TARGET_MBPS = 330.0;
   localparam int ERROR_PRINTS = 25;
   localparam int STALL_LIMIT = 40000;
@@ -156,7 +159,7 @@ module fk_tb;
   int out_beat;
   bit status_seen;
   longint status_cycle;
-  bit rst_low_seen;
+  int reset_closed_left;
   bit out_held;
   logic [OUT_W-1:0] out_held_data;
   logic out_held_user;
@@ -988,7 +991,7 @@ module fk_tb;
   endfunction
 `endif
 
-  // ports closed in reset and in the first cycle after it
+  // ports closed in reset and in the cycles after its release
   function automatic void check_closed();
     if (s_axis_tready) fail("s_axis_tready high in reset");
     if (m_axis_tvalid) fail("m_axis_tvalid high in reset");
@@ -1027,7 +1030,7 @@ module fk_tb;
 
   initial begin
     errors = 0;
-    rst_low_seen = 1'b0;
+    reset_closed_left = 0;
     frames_out = 0;
     frames_decoded = 0;
     cn_checked = 0;
@@ -1056,16 +1059,16 @@ module fk_tb;
       if (!rst_n) begin
         check_closed();
         scoreboard_reset();
-        rst_low_seen = 1'b1;
+        reset_closed_left = RESET_CLOSED_CYCLES;
         apb_wait_after_reset = !apb_reset_strict;
       end else begin
-        if (rst_low_seen) begin
+        if (reset_closed_left > 0) begin
           check_closed();
+          reset_closed_left--;
         end else if (psel && penable && !pready && !apb_wait_after_reset) begin
           fail("pready low in an access phase outside reset");
         end
         if (psel && penable && pready) apb_wait_after_reset = 1'b0;
-        rst_low_seen = 1'b0;
         apb_back_to_back += psel && !penable && apb_prev_done;
         apb_prev_done = psel && penable && pready;
         error_set_now = '0;

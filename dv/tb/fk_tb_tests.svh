@@ -1818,6 +1818,7 @@ endtask
 // an access phase in the second cycle after rst_n rises, which must see no wait state
 task automatic test_resetwait();
   int waits;
+  int expected_waits;
   int value;
   bit completed;
   int small_code;
@@ -1825,13 +1826,20 @@ task automatic test_resetwait();
   configure_slot(0, small_code);
   write_limits(5, int'(Z) + 2);
   apb_reset_strict = 1'b1;
+
+  // a read set up in the cycle in which rst_n rises waits for the ports to
+  // open, and one set up in the last closed cycle completes at once
   for (int round = 0; round < 2; round++) begin
+    int setup_cycle;
+    setup_cycle = (round == 0) ? 1 : RESET_CLOSED_CYCLES;
+    expected_waits = RESET_CLOSED_CYCLES - setup_cycle;
     apb_align();
     #(CLK_HALF_PS) rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
+    repeat (setup_cycle - 1) @(posedge clk);
 
-    // setup phase in the first cycle after reset
+    #1;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1850,10 +1858,12 @@ task automatic test_resetwait();
     #1;
     psel = 1'b0;
     penable = 1'b0;
-    if (!completed) fail("read in the second cycle after reset never completed");
-    if (waits != 0) begin
-      fail($sformatf("read in the second cycle after reset: %0d wait states, expected none",
-                     waits));
+    if (!completed) begin
+      fail($sformatf("read set up in cycle %0d after rst_n rose never completed", setup_cycle));
+    end
+    if (waits != expected_waits) begin
+      fail($sformatf("read set up in cycle %0d after rst_n rose: %0d wait states, expected %0d",
+                     setup_cycle, waits, expected_waits));
     end
     if (value != int'(IMAX_DEFAULT)) begin
       fail($sformatf("IMAX read after reset: %0d, expected %0d", value, IMAX_DEFAULT));
