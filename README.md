@@ -69,6 +69,8 @@ Software sees the block through `sw/fk_nbldpc_regs.h`.
 | `make mutants` | The thirty deliberate faults of `dv/mutants/table.rst`, each against its test |
 | `make sim-event VARIANT=gf32` | Top-level tests with every bound checker in the event-driven simulator |
 | `make synth` | Synthesis and timing of both builds at 96 MHz, slow corner |
+| `make pnr` | Synthesis and layout of the reduced gf32 top and of the gf64 input buffer at the slow and fast corners, the equivalence check of each routed netlist, and `make gls` |
+| `make gls VARIANT=gf32` | The test `smoke` on the synthesized full netlist in the event-driven simulator, started from X, with the check that the control outputs are known in and after reset |
 | `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000` | The bit-exact C model on BPSK over AWGN beside a floating-point min-max decoder |
 | `make rtlfer VARIANT=gf64 EBN0=3.5 FRAMES=300` | The RTL on noisy frames, with mismatches, iterations per frame and worst latency |
 | `python3 model/mkcode.py --q 32 --cols 30 --rows 4 -o codes/r087.json` | Builds a code table with galois |
@@ -76,6 +78,19 @@ Software sees the block through `sw/fk_nbldpc_regs.h`.
 `.ci/run` installs what it needs, checks the tools (`make check-tools`) and
 runs lint, test (both builds), elab, coverage, formal and mutants. The tools
 behind each step, and their versions, are listed in `tools/README.rst`.
+`make synth` and `make pnr` run outside CI.
+
+The full builds are 2.1 M (gf32) and 3.0 M cells (gf64), too large for a
+layout run, so `make pnr` lays out reduced builds from one configuration
+(`syn/config.mk`) and one set of constraints (`syn/fk_nbldpc.sdc`). A reduced
+build is the variant with NB_MAX = 4. It keeps the field, Z, L, the stream
+widths, every pipeline stage and the logic of a lane, and has fewer VN lanes
+and CN unit inputs. The whole gf32 top is laid out at that size, which places
+every unit, the CN store with its SRAM macros among them. The reduced gf64
+top is 820 k cells, so its input buffer (`fk_ingest` with its 48 SRAM macros)
+is laid out alone, and its other units are the gf32 ones with other widths.
+The full builds' timing is covered by `make synth`, whose estimate includes
+the wires and clock tree of the full size.
 
 ## Measured results
 
@@ -89,8 +104,8 @@ first output beat is valid, with the sink ready, on the full codes
 | Worst latency in any test at Imax 8 or less (`make test`, test `stall` for gf64) | 1,193 cycles | 2,163 cycles | 1,300 / 2,400 |
 | Latency equal to the formula of the interface specification (`make test`) | every frame | every frame | every frame |
 | Back-to-back frame period at Imax = 8 (`make test`, test `full8`) | 1,180 cycles, 378 Mb/s | 2,102 cycles, 276 Mb/s | 330 Mb/s (gf32) |
-| gf64 at 16 x 2 (`make test-top VARIANT=gf64 TB_CODES=dv/tests/cases/gf64/m2 TESTS=full8`), measured before the timing rebalance and not run since | | 1,047 cycles worst latency, 1,034 cycles a frame, 561 Mb/s | |
-| Top-level tests, every layer compared with the model (`make test`) | 19 of 19 | 19 of 19 | |
+| gf64 at 16 x 2 (`make test-top VARIANT=gf64 TB_CODES=dv/tests/cases/gf64/m2 TESTS=full8`) | | 1,047 cycles worst latency, 1,034 cycles a frame, 561 Mb/s | |
+| Top-level tests, every layer compared with the model (`make test`) | 24 of 24 | 24 of 24 | |
 | CN unit testbench against the model (`make test`, `test-cn`) | 8,282 checks | 8,282 checks | |
 | `make rtlfer VARIANT=gf32` and `make rtlfer VARIANT=gf64`, default points, 200 frames each, full codes of the test cases | 0 mismatches; FER 1.00, 0.63 and 0.005, 8.00, 7.30 and 3.75 iterations a frame at 3.5, 4.0 and 4.5 dB; worst latency 1,193 | 0 mismatches; FER 0.83, 0 and 0, 7.86, 4.05 and 3.00 iterations a frame at 1.0, 1.5 and 2.0 dB; worst latency 2,115 | |
 
@@ -111,10 +126,10 @@ decisions satisfy every check.
 
 | Figure (`make synth`, slow corner, 96 MHz) | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.01 ns | +0.31 ns | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.64 ns | -2.03 ns | |
-| Critical path after repair | VN lane S3 (`group_winner_s3` to `vn_cn_v2c_s4`) | VN lane S2 (`first_s2` to `group_winner_s3`) | |
-| Cells (registers), area | 2.08 M (357 k), 34.0 mm² | 3.04 M (554 k), 60.8 mm² | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.02 ns | +0.31 ns | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.40 ns | -2.03 ns | |
+| Critical path after repair | VN lane S2 (a posteriori read to `group_winner_s3`) | VN lane S2 (`first_s2` to `group_winner_s3`) | |
+| Cells (registers), area | 2.10 M (357 k), 34.2 mm² | 3.04 M (554 k), 60.8 mm² | |
 
 The synthesis constraints hold 1 ns of the period back as setup uncertainty,
 so that a path that meets there keeps that much for layout. The paths that
@@ -123,6 +138,29 @@ miss before repair are the first-touch read of the gf32 input slots
 the a posteriori read into the gf64 VN lane's S2, and the VN lane's S3. These
 are logic paths, not pure fan-out nets, and they meet only after the tool's
 repair (see the known issues).
+
+The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
+and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
+without fill and decap cells.
+
+| Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | Target |
+| --- | --- | --- | --- |
+| Cells (registers), SRAM macros | 333 k (50 k), 4 x 2P 256x32 | 51 k (2.8 k), 48 x 1P 64x64 | |
+| Cell area, of which macros; die | 5.38 mm², 0.39 mm²; 3.09 x 3.09 mm | 3.00 mm², 2.42 mm²; 3.06 x 3.06 mm | |
+| Unrouted nets, router violations | 0, 0 | 0, 0 | 0, 0 |
+| Worst setup slack, slow / fast | +1.66 / +3.47 ns | +0.86 / +2.96 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.25 / +0.15 ns | +0.37 / +0.19 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +3.25 / +1.59, +7.47 / +0.66 ns | +1.98 / +1.07, +5.24 / +0.64 ns | 0 or more |
+| Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, 4 macros at their pins | proved, 15,160 compare points, 48 macros at their pins | proved |
+| Flow run time, largest step's memory | 15 minutes, 3.0 GB | 7 minutes, 1.5 GB | |
+
+The whole of `make -j2 pnr PNR_CORES=3` took 19 minutes on 8 cores,
+including the synthesis of the full gf32 build for `make gls`.
+
+| Figure (`make gls`, SEED = 11) | gf32, full netlist (2.10 M cells) | Target |
+| --- | --- | --- |
+| Test `smoke` on the synthesized netlist, started from X | passed, 3,810 cycles, 40 s with a 25 s compile | one top-level test |
+| Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | all known |
 
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
@@ -154,17 +192,35 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   made (all-pairs compares with one-hot selects, then a copy of the
   first-touch flag per group and the scale before the permute, which was
   worse and was not kept).
-- Before the tool's repair the netlists miss by 2.64 ns (gf32, the
+- Before the tool's repair the netlists miss by 2.40 ns (gf32, the
   first-touch read of the input slots) and 2.03 ns (gf64, the VN lane's S2).
   These are logic paths, not pure fan-out nets.
 - `s_axis_tready` depends on `s_axis_tlast` in the same cycle, because a tlast
   beat must be refused while its frame cannot start. The ingest's own
   sequence counter still takes the input handshake into its carry chain
   (1.4 ns of slack before repair in a synthesis of the stream units alone).
-- Place and route, equivalence of the netlists, gate-level simulation and
-  the X-start reset check of the netlist have not been run (`make pnr` does
-  not exist yet). The SRAM macro stand-ins used by synthesis have not been
-  simulated.
+- Layout covers reduced builds only (four column blocks): the gf32 top and
+  the gf64 input buffer alone. The full builds are not laid out, and the
+  other gf64 units are laid out only as their gf32 versions. The layout
+  checks are the router's own. The PDK's DRC and LVS decks have not been
+  run on the GDS.
+- The gf64 input buffer met setup only once repair was told to aim 0.3 ns
+  past the clock (`SETUP_SLACK_MARGIN` in `syn/config.mk`). Before that it
+  missed by 0.25 ns on the multiplier lookup of the metric store's W1 stage,
+  over the long wires of its 3 mm die. A split of that lookup over the beat
+  stage was tried in the RTL and not kept, because global routing then
+  overflowed.
+- Hold at the fast corner is +0.15 ns on the gf32 top, positive but under the
+  0.2 ns that repair aims for.
+- The equivalence check proves each routed netlist, but a gate changed deep
+  in the CN unit of a copy of the gf32 netlist ended as no answer (exit 2)
+  after 30 to 40 minutes, not as a difference with a trace. The check
+  therefore fails on such a fault without showing where it is. A gate
+  changed at the APB error output was found as a difference.
+- The gate-level test runs one test (`smoke`) on the full gf32 netlist, with
+  the port checker alone. No gf64 netlist has been simulated. Once the first
+  handshake is made, an unknown value on a control output is not reported as
+  such.
 - `.ci/run` took 33 minutes against an aim of 30, on a machine that was also
   running synthesis and error-rate runs. The four Verilator builds of the
   full design (two for the tests, two for the mutants) take about 20 minutes
@@ -174,11 +230,13 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   (found by reading the code, not proved). Rows m17 and m24 are proved
   equivalent on the scaler alone. The proof on the whole bit store did not
   finish.
-- No test sets TAU below M on a noisy frame and checks that CONVERGED may
-  then come with a failing check, as the interface specification now says.
 - The interface specification does not say whether a GEOM write in the cycle
   of a first beat on that slot changes that frame's beat count. No test
   covers it.
+- SEQ wrapping at 2^16, the counters at 2^32, a frame decoded with
+  unwritten SHIFT or MULT entries, gf64 codes with Mb = 3, and codes with Nb
+  between 4 and the maximum have no top-level test (the verification plan
+  gives the reasons).
 - The cover point of a two-cycle scoreboard stall is not hit, because no code
   of the test cases has such a block-row boundary.
 - The formal proofs run at one small size (GF(8), Z = 5, four lanes). The
@@ -187,6 +245,6 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   latency proof covers the output side only.
 - The synthesis tool warns (MAP-008) of a multiplexer in front of a register
   it takes for a synchronizer. Its source has not been found.
-- Area is 34.0 mm² (gf32) and 60.8 mm² (gf64), mostly flops of the
+- Area is 34.2 mm² (gf32) and 60.8 mm² (gf64), mostly flops of the
   a posteriori memory and input slots, which the microarchitecture keeps in
   flops so a read sees a same-edge write.
