@@ -126,10 +126,10 @@ decisions satisfy every check.
 
 | Figure (`make synth`, slow corner, 96 MHz) | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.02 ns | +0.31 ns | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.40 ns | -2.03 ns | |
-| Critical path after repair | VN lane S2 (a posteriori read to `group_winner_s3`) | VN lane S2 (`first_s2` to `group_winner_s3`) | |
-| Cells (registers), area | 2.10 M (357 k), 34.2 mm² | 3.04 M (554 k), 60.8 mm² | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.01 ns | +0.31 ns | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.64 ns | -2.03 ns | |
+| Critical path after repair | VN lane S3 (`group_winner_s3` to `vn_cn_v2c_s4`) | VN lane S2 (`first_s2` to `group_winner_s3`) | |
+| Cells (registers), area | 2.08 M (357 k), 34.0 mm² | 3.04 M (554 k), 60.8 mm² | |
 
 The synthesis constraints hold 1 ns of the period back as setup uncertainty,
 so that a path that meets there keeps that much for layout. The paths that
@@ -191,8 +191,13 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   1-MF, with the VN lane's S3 close behind. Two rebalances of the lane were
   made (all-pairs compares with one-hot selects, then a copy of the
   first-touch flag per group and the scale before the permute, which was
-  worse and was not kept).
-- Before the tool's repair the netlists miss by 2.40 ns (gf32, the
+  worse and was not kept). The path is that close to the clock that an
+  unrelated change moves it: with the hard decision's argmin built from the
+  shared minimum selector, gf64 missed the clock by 0.06 ns on the same path
+  (`make synth`), so that change was taken back.
+- The hard decision keeps its own four-way pick, which repeats the logic of
+  `fk_min_select`, for the reason above.
+- Before the tool's repair the netlists miss by 2.64 ns (gf32, the
   first-touch read of the input slots) and 2.03 ns (gf64, the VN lane's S2).
   These are logic paths, not pure fan-out nets.
 - `s_axis_tready` depends on `s_axis_tlast` in the same cycle, because a tlast
@@ -245,6 +250,6 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   latency proof covers the output side only.
 - The synthesis tool warns (MAP-008) of a multiplexer in front of a register
   it takes for a synchronizer. Its source has not been found.
-- Area is 34.2 mm² (gf32) and 60.8 mm² (gf64), mostly flops of the
+- Area is 34.0 mm² (gf32) and 60.8 mm² (gf64), mostly flops of the
   a posteriori memory and input slots, which the microarchitecture keeps in
   flops so a read sees a same-edge write.
