@@ -145,21 +145,22 @@ without fill and decap cells.
 
 | Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- |
-| Cells (registers), SRAM macros | 333 k (50 k), 4 x 2P 256x32 | 51 k (2.8 k), 48 x 1P 64x64 | |
-| Cell area, of which macros; die | 5.38 mm², 0.39 mm²; 3.09 x 3.09 mm | 3.00 mm², 2.42 mm²; 3.06 x 3.06 mm | |
+| Cells (registers), SRAM macros | 350 k (50 k), 4 x 2P 256x32 | 51 k (2.8 k), 48 x 1P 64x64 | |
+| Cell area, of which macros; die | 5.47 mm², 0.39 mm²; 3.08 x 3.08 mm | 3.00 mm², 2.42 mm²; 3.06 x 3.06 mm | |
 | Unrouted nets, router violations | 0, 0 | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.66 / +3.47 ns | +0.86 / +2.96 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.25 / +0.15 ns | +0.37 / +0.19 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +3.25 / +1.59, +7.47 / +0.66 ns | +1.98 / +1.07, +5.24 / +0.64 ns | 0 or more |
+| Worst setup slack, slow / fast | +1.11 / +3.38 ns | +0.86 / +2.96 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.21 / +0.10 ns | +0.37 / +0.19 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +4.30 / +0.98, +7.92 / +0.40 ns | +1.98 / +1.07, +5.24 / +0.64 ns | 0 or more |
 | Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, 4 macros at their pins | proved, 15,160 compare points, 48 macros at their pins | proved |
-| Flow run time, largest step's memory | 15 minutes, 3.0 GB | 7 minutes, 1.5 GB | |
+| Flow run time, largest step's memory | 12 minutes, 3.0 GB | 7 minutes, 1.5 GB | |
 
-The whole of `make -j2 pnr PNR_CORES=3` took 19 minutes on 8 cores,
-including the synthesis of the full gf32 build for `make gls`.
+The whole of `make -j2 pnr PNR_CORES=3` took 26 minutes on 8 cores, beside a
+run of `.ci/run`, including the synthesis of the full gf32 build for
+`make gls`.
 
 | Figure (`make gls`, SEED = 11) | gf32, full netlist (2.10 M cells) | Target |
 | --- | --- | --- |
-| Test `smoke` on the synthesized netlist, started from X | passed, 3,810 cycles, 40 s with a 25 s compile | one top-level test |
+| Test `smoke` on the synthesized netlist, started from X | passed, 3,810 cycles, 31 s with a 28 s compile | one top-level test |
 | Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | all known |
 
 | Figure | gf32 | gf64 | Target |
@@ -215,8 +216,8 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   over the long wires of its 3 mm die. A split of that lookup over the beat
   stage was tried in the RTL and not kept, because global routing then
   overflowed.
-- Hold at the fast corner is +0.15 ns on the gf32 top, positive but under the
-  0.2 ns that repair aims for.
+- Hold at the fast corner is +0.10 ns on the gf32 top (a CN store macro's
+  address pin), positive but under the 0.2 ns that repair aims for.
 - The equivalence check proves each routed netlist, but a gate changed deep
   in the CN unit of a copy of the gf32 netlist ended as no answer (exit 2)
   after 30 to 40 minutes, not as a difference with a trace. The check
