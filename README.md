@@ -158,7 +158,7 @@ The whole of `make -j2 pnr PNR_CORES=3` took 26 minutes on 8 cores, beside a
 run of `.ci/run`, including the synthesis of the full gf32 build for
 `make gls`.
 
-| Figure (`make gls`, SEED = 11) | gf32, full netlist (2.10 M cells) | Target |
+| Figure (`make gls`, SEED = 11) | gf32, full netlist (2.08 M cells) | Target |
 | --- | --- | --- |
 | Test `smoke` on the synthesized netlist, started from X | passed, 3,810 cycles, 31 s with a 28 s compile | one top-level test |
 | Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | all known |
