@@ -253,11 +253,8 @@ exceptions:
   and ``c_stall_3`` and ``c_stall_5`` on gf64. The stall at a boundary
   follows from the code's shifts, and no code of the test cases gives a
   two-cycle stall. This is a known gap.
-* ``c_read_frames_conv_counting`` and ``c_read_frames_err_counting`` are not
-  hit in that run. The test ``samecycle`` reads FRAMES_IN and FRAMES_OUT in
-  the cycle they count. The test ``countread``, which reads FRAMES_CONV and
-  FRAMES_ERR in that cycle, was added later, and ``make coverage`` has not
-  been run with it.
+* ``c_read_frames_conv_counting`` and ``c_read_frames_err_counting`` are hit
+  once on each build, by the test ``countread``.
 
 Run time
 --------

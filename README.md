@@ -166,7 +166,7 @@ run of `.ci/run`, including the synthesis of the full gf32 build for
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
 | Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.6 % | 98.6 % / 98.9 % | 90 % each |
-| Test-plan cover points hit (`make coverage`) | all but three, listed in `doc/verification.rst` | | every point hit or listed |
+| Test-plan cover points hit (`make coverage`) | all but one, listed in `doc/verification.rst` | | every point hit or listed |
 | Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size | | |
 | Mutants (`make mutants`) | 26 of 30 killed, 2 proved equivalent, 2 waived | | at most 2 waived |
 | `.ci/run` on a clean clone, 8 cores | 33 minutes, all eleven steps passed | | 30 minutes |
