@@ -169,7 +169,7 @@ run of `.ci/run`, including the synthesis of the full gf32 build for
 | Test-plan cover points hit (`make coverage`) | all but one, listed in `doc/verification.rst` | | every point hit or listed |
 | Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size | | |
 | Mutants (`make mutants`) | 26 of 30 killed, 2 proved equivalent, 2 waived | | at most 2 waived |
-| `.ci/run` on a clean clone, 8 cores | 42 minutes beside `make pnr` and a synthesis, all eleven steps passed | | 30 minutes |
+| `.ci/run` on a clean clone, 8 cores | 41 minutes beside `make pnr` and a synthesis, all eleven steps passed | | 30 minutes |
 
 ## Known issues
 
@@ -227,7 +227,7 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   the port checker alone. No gf64 netlist has been simulated. Once the first
   handshake is made, an unknown value on a control output is not reported as
   such.
-- `.ci/run` took 42 minutes against an aim of 30, on a machine that was also
+- `.ci/run` took 41 minutes against an aim of 30, on a machine that was also
   running the layout flow and a synthesis of the gf64 build. The four
   Verilator builds of the full design (two for the tests, two for the
   mutants) take 15 to 25 minutes each when run side by side.
