@@ -64,8 +64,10 @@ $(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_syn
 
 # Layout of reduced builds at 96 MHz, slow and fast corners. A run is named
 # variant/top, and a unit of the design can be laid out alone by its module
-# name. The router reads syn/config.mk and syn/fk_nbldpc.sdc.
-PNR_RUNS ?= gf32/fk_nbldpc gf64/fk_ingest
+# name. The router reads syn/config.mk and syn/fk_nbldpc.sdc. The reduced
+# gf64 top is too large for the flow, so its input buffer, VN lane and CN unit
+# are laid out one by one.
+PNR_RUNS ?= gf32/fk_nbldpc gf64/fk_ingest gf64/fk_vn_lane gf64/fk_cn_unit
 PNR_INPUTS := syn/config.mk syn/fk_nbldpc.sdc $(wildcard syn/*.tcl) tools/pnr.sh tools/pnr_check.sh
 pnr_variant = $(patsubst %/,%,$(dir $1))
 
