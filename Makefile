@@ -71,13 +71,27 @@ PNR_RUNS ?= gf32/fk_nbldpc gf64/fk_ingest gf64/fk_vn_lane gf64/fk_cn_unit
 PNR_INPUTS := syn/config.mk syn/fk_nbldpc.sdc $(wildcard syn/*.tcl) tools/pnr.sh tools/pnr_check.sh
 pnr_variant = $(patsubst %/,%,$(dir $1))
 
+# gate-level test of the full netlist of each variant
+GLS_VARIANTS ?= gf32 gf64
+
 # Each layout is followed by the equivalence check of its routed netlist, and
-# the whole by the gate-level test of the full netlist (gls).
+# the whole by the gate-level tests.
 .PHONY: pnr
-pnr: $(PNR_RUNS:%=$(BUILD)/pnr/%/summary.txt) $(PNR_RUNS:%=$(BUILD)/pnr/%/equiv/summary.txt) gls
+pnr: $(PNR_RUNS:%=$(BUILD)/pnr/%/summary.txt) $(PNR_RUNS:%=$(BUILD)/pnr/%/equiv/summary.txt) \
+    gls-all
 	@for summary in $(PNR_RUNS:%=$(BUILD)/pnr/%/summary.txt); do \
 	  grep -q '^verdict: met$$' $$summary || { echo "$$summary: $$(grep '^verdict: ' $$summary)"; exit 1; }; \
 	done
+
+# The full gf64 synthesis peaks near 8 GB, so the variants run one after the
+# other, even under make -j. A failed variant does not stop the next.
+.PHONY: gls-all
+gls-all:
+	@status=0; \
+	for variant in $(GLS_VARIANTS); do \
+	  $(MAKE) --no-print-directory gls VARIANT=$$variant || status=1; \
+	done; \
+	exit $$status
 
 .PRECIOUS: $(BUILD)/pnr/%/synth/summary.txt
 
