@@ -315,14 +315,16 @@ proved equivalent with eqy, and the two waived rows with their reasons.
 Netlists
 --------
 
-``make pnr`` proves each routed netlist equal to the RTL of its reduced build
-with the equivalence checker. The SRAM macros are compared at their pins, the
+``make pnr`` proves each routed netlist equal to the RTL of its layout top,
+the reduced gf32 top or a gf64 unit of the reduced build, with the
+equivalence checker. The SRAM macros are compared at their pins, the
 registers need not pair one to one, and a proof that ends without an answer
-fails the target. ``make gls`` runs the test ``smoke`` on the synthesized
-netlist of the full gf32 build in the event-driven simulator, with the PDK's
-cell and SRAM models and no timing. Every register and memory word starts at
-X, ``rst_n`` is low from time 0, and the testbench compares the ports alone,
-with the port checker bound to the netlist. In every test the testbench also
+fails the target. It then runs the test ``smoke`` on the synthesized netlist
+of the full build of each variant in the event-driven simulator
+(``make gls``), with the PDK's cell and SRAM models and no timing. Every
+register and memory word starts at X, ``rst_n`` is low from time 0, and the
+testbench compares the ports alone, with the port checker bound to the
+netlist. In every test the testbench also
 requires ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``
 and ``pslverr`` to be known at each clock edge from the first one to the
 first handshake, and to have been seen both in reset and after it.
@@ -330,4 +332,5 @@ first handshake, and to have been seen both in reset and after it.
 A gate changed at the APB error output of a copy of the reduced gf32 netlist
 was reported as a difference. A gate changed in the CN unit's L-minimum stage
 ended without an answer after 30 to 40 minutes, so the check fails on such a
-fault but does not locate it. Only gf32 has a gate-level run.
+fault but does not locate it. Faults have not been planted in a gf64
+netlist.
