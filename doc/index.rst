@@ -13,5 +13,15 @@ GF(32) and GF(64), built for IHP SG13G2 at 96 MHz.
 * `Verification <verification.rst>`_ gives the coverage figures, their
   exclusions and the cover points.
 
+The burst demodulator ``fk_demod`` delivers the gf64 decoder's symbol metrics
+from complex baseband samples.
+
+* `Burst demodulator algorithm <demod_algorithm.rst>`_ fixes the waveform and
+  the fixed-point arithmetic.
+* `Burst demodulator interface <demod_interface.rst>`_ gives the ports,
+  registers, burst sequence, errors, latency and reset.
+* `Burst demodulator microarchitecture <demod_microarchitecture.rst>`_
+  describes the units, their schedule, memories and budget.
+
 The tools and the steps they run are listed in the tools chapter of the
 repository (`Tools <../tools/README.rst>`_).

@@ -1,0 +1,504 @@
+Burst demodulator interface
+===========================
+
+The burst demodulator ``fk_demod`` takes complex baseband samples on an
+AXI4-Stream slave, finds each burst by its preamble and delivers the gf64
+decoder's input stream on an AXI4-Stream master: one beat of 64 symbol metrics
+for every payload symbol, with ``tlast`` on the burst's last symbol. Its
+``m_axis`` port connects directly to the ``s_axis`` port of ``fk_nbldpc`` built
+for gf64. An APB4 slave holds the burst parameters, status and counters. The
+waveform and every fixed-point rule are given in the burst demodulator
+algorithm chapter, and the units in the burst demodulator microarchitecture
+chapter.
+
+The block has one clock and never stalls its input. It accepts one sample a
+clock indefinitely, with bursts back to back and no gap between them.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 96 MHz. Every port is sampled and driven on its rising edge.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously inside. Shared
+       with the decoder (see Reset).
+   * - ``paddr``
+     - in
+     - 12
+     - APB byte address. Bits 1:0 are ignored.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB write strobes. A write with any strobe low returns PSLVERR.
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data, zero on an error.
+   * - ``pready``
+     - out
+     - 1
+     - High in every access phase except while reset holds the ports closed.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error.
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - Sample handshake. ``s_axis_tready`` is high whenever the ports are
+       open.
+   * - ``s_axis_tdata``
+     - in
+     - 32
+     - One complex sample (see Input stream).
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - Metric handshake.
+   * - ``m_axis_tdata``
+     - out
+     - 384
+     - The 64 metrics of one symbol.
+   * - ``m_axis_tuser``
+     - out
+     - 1
+     - Code slot of the burst, the same on every beat of a burst.
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a burst.
+
+Every output is driven from a flop. No output depends combinationally on an
+input.
+
+Input stream
+------------
+
+A beat carries one sample. I is in ``s_axis_tdata`` bits 11:0 and Q in bits
+27:16, both two's complement. Bits 15:12 and 31:28 are ignored. Samples are
+numbered in the order they are accepted, and every accepted beat is one sample
+period of the waveform whatever the gaps between beats. A gap in
+``s_axis_tvalid`` of any length changes no result and never times out.
+
+The nominal rate is two samples a chip. The input level, the offsets and the
+signal-to-noise range that the block handles are those of the waveform in the
+algorithm chapter.
+
+Output stream
+-------------
+
+Beat a of a burst carries the metrics of payload symbol a, for a = 0 to N - 1,
+where N is the BURST_SYMS value sampled at detection. The metric mu(b) of
+symbol value b is at bits 6b + 5 to 6b, as the decoder's interface specifies
+for gf64. ``m_axis_tuser`` is the CODE_SLOT value sampled at detection, and
+``m_axis_tlast`` is high on beat N - 1 only. A truncated burst ends earlier
+(see Output buffer and truncation).
+
+While ``m_axis_tvalid`` is high and ``m_axis_tready`` low, the beat is held
+unchanged. Beats leave in the order their symbols were received, and the beats
+of one burst are never interleaved with those of another.
+
+Burst sequence
+--------------
+
+After reset the block is in IDLE. Setting CTRL.ENABLE starts the preamble
+search. A burst then passes through these states, which STATUS.STATE shows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - State
+     - The block
+   * - 0
+     - IDLE
+     - does not search. The detector runs but its detections are ignored.
+   * - 1
+     - SEARCH
+     - waits for a detection.
+   * - 2
+     - ACQUIRE
+     - loads the carrier and timing recovery from the detection.
+   * - 3
+     - PULL_IN
+     - runs both loops on PULL_REPS preamble repetitions at acquisition
+       gains.
+   * - 4
+     - ESTIMATE
+     - measures amplitude and noise over AMP_REPS repetitions and makes the
+       signal test.
+   * - 5
+     - MARKER
+     - waits for the start-of-frame marker.
+   * - 6
+     - PAYLOAD
+     - demodulates BURST_SYMS symbols at tracking gains and emits one beat
+       for each.
+
+A detection is taken in SEARCH only. It samples BURST_SYMS, CODE_SLOT,
+PRE_REPS, PULL_REPS, AMP_REPS and the four gain registers, and the burst uses
+these values to its end. DETECTS counts the detection. A burst that fails the
+signal test in ESTIMATE, or whose marker is not complete within PRE_REPS + 2
+repetitions after the start of PULL_IN, is a false detection: nothing is
+emitted, FALSE_DETECTS counts it and the block returns to SEARCH. A burst that
+finds its marker enters PAYLOAD, where STATUS's burst values are loaded, and
+returns to SEARCH after its last symbol, when BURSTS counts it. In every state
+but PAYLOAD the block emits nothing.
+
+A preamble that starts directly after the previous burst's last chip is
+received, because the detector runs on every sample in every state. A
+preamble that arrives while the block is busy with a burst is not acted on.
+
+The block returns to IDLE instead of SEARCH when CTRL.ENABLE is clear at the
+end of a burst or of a false detection.
+
+Registers
+---------
+
+All registers are 32 bits wide at word addresses. An access completes with no
+wait state. PSLVERR is returned, and nothing changes, for an unmapped address,
+a write to a read-only register, a write with a strobe low, a write with a
+nonzero reserved bit and a write refused by the rules below. A read of an
+unmapped address returns zero with PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x464B0240
+     - Block identifier.
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - Bit 0 ENABLE.
+   * - 0x008
+     - BURST_SYMS
+     - RW
+     - 1,008
+     - Payload symbols N in bits 9:0, 1 to 1,008.
+   * - 0x00C
+     - CODE_SLOT
+     - RW
+     - 0
+     - Code slot in bit 0, sent on ``m_axis_tuser``.
+   * - 0x010
+     - PRE_REPS
+     - RW
+     - 32
+     - Preamble repetitions R in bits 7:0.
+   * - 0x014
+     - DET_REPS
+     - RW
+     - 8
+     - Detection repetitions K_det in bits 4:0, 1 to 16.
+   * - 0x018
+     - PULL_REPS
+     - RW
+     - 6
+     - Pull-in repetitions P in bits 3:0, 1 to 15.
+   * - 0x01C
+     - AMP_REPS
+     - RW
+     - 8
+     - Estimation repetitions K_a in bits 4:0, one of 1, 2, 4, 8 and 16.
+   * - 0x020
+     - THRESH
+     - RW
+     - THRESH default
+     - Detection threshold in bits 15:0.
+   * - 0x024
+     - TIMING_ACQ
+     - RW
+     - acquisition default
+     - Timing loop gains at acquisition, KP in bits 4:0 and KI in bits 12:8.
+   * - 0x028
+     - TIMING_TRK
+     - RW
+     - tracking default
+     - Timing loop gains at tracking, same fields.
+   * - 0x02C
+     - CARRIER_ACQ
+     - RW
+     - acquisition default
+     - Carrier loop gains at acquisition, same fields.
+   * - 0x030
+     - CARRIER_TRK
+     - RW
+     - tracking default
+     - Carrier loop gains at tracking, same fields.
+   * - 0x040
+     - STATUS
+     - RO
+     - 0
+     - STATE in bits 2:0 (see Burst sequence).
+   * - 0x044
+     - FREQ_EST
+     - RO
+     - 0
+     - Frequency estimate of the last burst that entered PAYLOAD, bits 15:0,
+       sign-extended.
+   * - 0x048
+     - AMPLITUDE
+     - RO
+     - 0
+     - A of that burst, bits 15:0.
+   * - 0x04C
+     - NOISE_VAR
+     - RO
+     - 0
+     - sigma^2 of that burst, bits 23:0.
+   * - 0x050
+     - GAIN
+     - RO
+     - 0
+     - G of that burst, bits 15:0.
+   * - 0x060
+     - DETECTS
+     - RO
+     - 0
+     - Detections taken, modulo 2^32.
+   * - 0x064
+     - FALSE_DETECTS
+     - RO
+     - 0
+     - False detections.
+   * - 0x068
+     - BURSTS
+     - RO
+     - 0
+     - Bursts whose PAYLOAD ended, truncated or not.
+   * - 0x06C
+     - OVERFLOWS
+     - RO
+     - 0
+     - Bursts that lost a beat to a full output buffer, counted once each.
+
+The formats of THRESH, the gains, FREQ_EST, AMPLITUDE, NOISE_VAR and GAIN, and
+their reset values, are those of the algorithm chapter's parameter table.
+Between bursts DETECTS equals FALSE_DETECTS + BURSTS, and during a burst it is
+one more.
+
+Besides the general rules above, these writes are refused:
+
+* BURST_SYMS of 0 or above 1,008.
+* DET_REPS outside 1 to 16, PULL_REPS outside 1 to 15, and AMP_REPS other than
+  1, 2, 4, 8 or 16.
+* A write to PRE_REPS, DET_REPS, PULL_REPS or AMP_REPS that would leave
+  R < K_det + P + K_a + 10, computed with the written value and the other
+  three registers as they are. The reset values meet the rule exactly, so R
+  must be raised before any of the other three.
+* A write to DET_REPS while CTRL.ENABLE is set. The detector's repetition sum
+  depends on K_det on every sample, so K_det changes only while the search is
+  stopped.
+* A gain field outside its range in the algorithm chapter.
+
+CODE_SLOT has one bit, so a slot above 1 is refused as a nonzero reserved
+bit. THRESH takes any value. A low threshold makes the detector fire on noise,
+which the signal test then rejects.
+
+Setting CTRL.ENABLE from 0 restarts the detector: it forgets every
+correlation and repetition sum and takes no detection until K_det + 1
+repetitions (128 (K_det + 1) samples) have been accepted after the write.
+Writing 1 while ENABLE is already set changes nothing. Clearing ENABLE stops
+the search at once, and a burst that was already detected runs to its end.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in the same cycle
+     - Outcome
+   * - A write to a register that is sampled at detection, and the detection
+     - The burst uses the value before the write. The new value applies from
+       the next detection.
+   * - The same write during a burst
+     - Accepted if valid. The burst keeps its sampled value.
+   * - CTRL.ENABLE cleared, and the detection
+     - The detection is taken, because it sees ENABLE as it was before the
+       write. The burst runs to its end, and the block then goes to IDLE.
+   * - CTRL.ENABLE cleared in SEARCH while the detector is picking its peak
+     - No detection is taken.
+   * - CTRL.ENABLE cleared during a burst
+     - The burst runs to its end, all its beats are emitted, and the block
+       goes to IDLE.
+   * - CTRL.ENABLE set again before that burst ends
+     - The detector restarts in the cycle of the write. The burst is not
+       affected, and the block enters SEARCH at its end.
+   * - DET_REPS written while CTRL.ENABLE is set
+     - Refused, whatever the state.
+   * - A write to PRE_REPS, DET_REPS, PULL_REPS or AMP_REPS
+     - The sum rule is checked against the registers, not against the values
+       a running burst sampled.
+   * - THRESH written while the detector runs
+     - A sample accepted 16 cycles or more before the write's access phase is
+       tested against the old value, a sample accepted after it against the
+       new one. The order is free for the samples in between.
+   * - A read of STATUS in the cycle the state changes
+     - Returns the old state.
+   * - A read of FREQ_EST, AMPLITUDE, NOISE_VAR or GAIN in the cycle they are
+       loaded
+     - Returns the old value. The four are loaded in the same cycle, but
+       separate reads around that cycle can mix two bursts.
+   * - A counter read in the cycle it increments
+     - Returns the old value.
+   * - DETECTS and FALSE_DETECTS or BURSTS incrementing together
+     - Cannot happen. A detection is taken in SEARCH only, and the other two
+       count in the cycle the block leaves a burst.
+   * - A preamble detected during a burst
+     - Ignored. Only a detection in SEARCH is taken.
+   * - A beat's write to the output buffer, and an ``m_axis`` handshake
+     - The handshake frees room from the next cycle (see Output buffer and
+       truncation).
+   * - ``rst_n`` falling during an APB access
+     - The access is lost and the register keeps its reset value.
+
+Output buffer and truncation
+----------------------------
+
+The output buffer holds 16 beats. A beat is pending from the cycle its write
+to the buffer starts until the cycle it is accepted on ``m_axis``. Let T be
+the cycle in which a symbol's beat would first be valid on ``m_axis`` if the
+buffer were empty (see Latency). The symbol's write starts in cycle T - 26.
+If 16 beats are pending at the start of that cycle, counting a beat accepted in
+cycle T - 27 or earlier as gone, the symbol overflows.
+
+When symbol a of a burst overflows, the burst is truncated:
+
+* Symbol a and every later symbol of the burst are dropped. The block still
+  demodulates them and stays in PAYLOAD for all N symbols, so the payload is
+  never taken for a preamble.
+* If a > 0, a stand-in beat is written in place of symbol a as soon as fewer
+  than 16 beats are pending. Every metric of the stand-in is 20 and its
+  ``tlast`` is high. The decoder then sees a frame of a + 1 beats, with an
+  early ``tlast`` when a < N - 1, and reports ERR_LEN. When a = N - 1 the frame
+  keeps its length and the last symbol arrives as an erasure, all metrics 20,
+  which the decoder decodes like any other frame.
+* If a = 0, nothing of the burst reaches ``m_axis``, so the decoder sees no
+  frame for it.
+* OVERFLOWS counts the burst once, in the cycle symbol a overflows.
+
+While a stand-in is waiting, the beats of any later burst overflow, so each
+frame seen by the decoder is closed before the next begins. A later burst
+that loses its symbol 0 this way emits nothing and is counted in OVERFLOWS.
+
+A gf64 frame decodes in about 2,100 cycles and a payload symbol arrives every
+128 cycles or more, so a decoder with its output taken never fills the
+buffer. Truncation needs the decoder's output to be held for a long time.
+
+Errors and flow control
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - Signal test failed, or marker not complete within R + 2 repetitions of
+       PULL_IN's start
+     - False detection. Back to SEARCH, FALSE_DETECTS counts, nothing is
+       emitted.
+   * - Output buffer full when a symbol's beat is written
+     - The burst is truncated as above, and OVERFLOWS counts.
+   * - A preamble arriving during a burst
+     - Not acted on. The burst runs its N symbols.
+   * - Loss of signal during PAYLOAD
+     - The burst runs its N symbols and emits N beats of whatever was received.
+   * - ``s_axis_tvalid`` low for any time
+     - The block waits. Nothing counts clocks, so nothing times out on missing
+       samples.
+   * - ``m_axis_tready`` low
+     - The beat is held and later beats wait in the buffer.
+   * - A refused APB write
+     - PSLVERR, the register is unchanged.
+
+Latency
+-------
+
+A chip's samples are interpolated from the filtered samples around its
+on-time instant and its half-chip instant, and the matched filter needs the
+input samples around each filtered sample. The last input sample that a
+symbol needs is
+
+    k_last = floor(t_h) + 2 + H
+
+where t_h is the half-chip instant after the symbol's chip 63, in input sample
+periods counted as in Input stream, and H is the matched filter's half length
+in samples (the algorithm chapter's RRC table). The look-ahead is H + 2 samples
+from t_h, about H + 3 from the chip's on-time instant.
+
+Let T_in be the cycle in which sample k_last is accepted. With the output
+buffer empty and ``m_axis_tready`` high, the symbol's beat is valid on
+``m_axis`` in cycle
+
+    T = T_in + 57
+
+whatever the gaps in the input before and after T_in. The 57 cycles are made
+up in the microarchitecture chapter (Latency). Beats follow in symbol order,
+and when earlier beats are still pending a beat can leave later than T, never
+earlier.
+
+A frame scheduler that places the decoder's result adds the decoder's own
+latency (the decoder's interface chapter, Latency) from the cycle its tlast
+beat is accepted.
+
+Reset
+-----
+
+While ``rst_n`` is low, in the cycle in which it rises and in the two cycles
+after that, ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low. The
+release passes a two-stage synchronizer, and the ports open one cycle after
+the internal reset ends, so no transfer meets logic that is still in reset.
+These are the decoder's cycles, so both blocks open their ports in the same
+cycle.
+
+Reset drops the burst in progress and every beat in the output buffer,
+restores every register and counter to its reset value, which leaves the block
+in IDLE with CTRL.ENABLE clear, and restarts the detector. Samples accepted
+before reset are forgotten.
+
+Shared reset
+~~~~~~~~~~~~
+
+The demodulator and the gf64 decoder that takes its ``m_axis`` must share
+``rst_n``. This is an integration rule of the block. A reset of the
+demodulator alone in mid-burst would leave the decoder with an open frame, and
+the next burst's beats would join that frame and be lost with it as ERR_LEN.
+With a shared reset both blocks drop the burst, and neither emits a partial
+frame afterwards.
+
+Reset also clears the decoder's VALID flags. Software must set the decoder's
+code slot VALID again before it sets CTRL.ENABLE, so that the first burst
+after reset finds its slot valid.
