@@ -14,3 +14,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fk_pkg.sv" -match "*'desc'*"
 // the last stage of the release synchronizer is the asynchronous reset of the block
 // while the stages shift into each other, which is the intended form
 lint_off -rule SYNCASYNCNET -file "*rtl/wrap/fk_reset_sync.sv"
+
+// the demodulator's package holds constants that later units and the testbench read
+lint_off -rule UNUSEDPARAM -file "*rtl/fk_dm_pkg.sv"
