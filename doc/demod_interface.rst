@@ -98,10 +98,15 @@ Input stream
 ------------
 
 A beat carries one sample. I is in ``s_axis_tdata`` bits 11:0 and Q in bits
-27:16, both two's complement. Bits 15:12 and 31:28 are ignored. Samples are
-numbered in the order they are accepted, and every accepted beat is one sample
-period of the waveform whatever the gaps between beats. A gap in
-``s_axis_tvalid`` of any length changes no result and never times out.
+27:16, both two's complement. Bits 15:12 and 31:28 are ignored. Every accepted
+beat is one sample period of the waveform, whatever the gaps between beats. A
+gap in ``s_axis_tvalid`` of any length changes no result and never times out.
+
+Samples are numbered from 0 in the order they are accepted, starting with the
+first sample accepted after the cycle in which CTRL.ENABLE is set. Samples
+accepted before that are forgotten. The matched filter's output m is centred
+on input sample m, so filtered samples, the detector's peak and the chip
+instants of the algorithm chapter are all counted in these sample numbers.
 
 The nominal rate is two samples a chip. The input level, the offsets and the
 signal-to-noise range that the block handles are those of the waveform in the
@@ -135,45 +140,48 @@ search. A burst then passes through these states, which STATUS.STATE shows:
      - The block
    * - 0
      - IDLE
-     - does not search. The detector runs but its detections are ignored.
+     - does not search.
    * - 1
      - SEARCH
-     - waits for a detection.
+     - tests every filtered sample against the threshold.
    * - 2
      - ACQUIRE
-     - loads the carrier and timing recovery from the detection.
+     - picks the peak over 128 samples from the detection and loads the
+       carrier and timing recovery.
    * - 3
      - PULL_IN
-     - runs both loops on PULL_REPS preamble repetitions at acquisition
-       gains.
+     - runs both loops on P preamble repetitions at acquisition gains.
    * - 4
      - ESTIMATE
-     - measures amplitude and noise over AMP_REPS repetitions and makes the
-       signal test.
+     - sums amplitude and noise over K_a repetitions and makes the signal
+       test.
    * - 5
      - MARKER
      - waits for the start-of-frame marker.
    * - 6
      - PAYLOAD
-     - demodulates BURST_SYMS symbols at tracking gains and emits one beat
-       for each.
+     - demodulates N symbols at tracking gains and emits one beat for each.
 
-A detection is taken in SEARCH only. It samples BURST_SYMS, CODE_SLOT,
-PRE_REPS, PULL_REPS, AMP_REPS and the four gain registers, and the burst uses
-these values to its end. DETECTS counts the detection. A burst that fails the
-signal test in ESTIMATE, or whose marker is not complete within PRE_REPS + 2
-repetitions after the start of PULL_IN, is a false detection: nothing is
-emitted, FALSE_DETECTS counts it and the block returns to SEARCH. A burst that
-finds its marker enters PAYLOAD, where STATUS's burst values are loaded, and
-returns to SEARCH after its last symbol, when BURSTS counts it. In every state
-but PAYLOAD the block emits nothing.
+A detection is the first sample in SEARCH that crosses the threshold. In the
+cycle of the detection the block samples BURST_SYMS, CODE_SLOT, PRE_REPS,
+PULL_REPS, AMP_REPS and the four gain registers, which the burst uses to its
+end, and DETECTS counts. The correlator's repetitions are numbered from 0,
+the first PULL_IN repetition. A burst whose signal test fails, or whose
+marker has not been found by the end of repetition R + 1, is a false
+detection: nothing is emitted, FALSE_DETECTS counts it, and the block leaves
+the burst at the last chip of the repetition after the one that decided it.
+A burst that finds its marker enters PAYLOAD, where the burst status
+registers are loaded, and leaves at the last chip of symbol N - 1, when
+BURSTS counts it. The threshold is tested again from the filtered sample after
+the one that completed that last chip. In every state but PAYLOAD the block
+emits nothing.
 
 A preamble that starts directly after the previous burst's last chip is
 received, because the detector runs on every sample in every state. A
 preamble that arrives while the block is busy with a burst is not acted on.
 
-The block returns to IDLE instead of SEARCH when CTRL.ENABLE is clear at the
-end of a burst or of a false detection.
+A burst returns to IDLE instead of SEARCH when CTRL.ENABLE is clear at its
+end.
 
 Registers
 ---------
@@ -216,12 +224,12 @@ unmapped address returns zero with PSLVERR.
      - PRE_REPS
      - RW
      - 32
-     - Preamble repetitions R in bits 7:0.
+     - Preamble repetitions R in bits 5:0.
    * - 0x014
      - DET_REPS
      - RW
      - 8
-     - Detection repetitions K_det in bits 4:0, 1 to 16.
+     - Detection repetitions K_det in bits 3:0, 1 to 15.
    * - 0x018
      - PULL_REPS
      - RW
@@ -231,32 +239,32 @@ unmapped address returns zero with PSLVERR.
      - AMP_REPS
      - RW
      - 8
-     - Estimation repetitions K_a in bits 4:0, one of 1, 2, 4, 8 and 16.
+     - Estimation repetitions K_a in bits 3:0, 1 to 15.
    * - 0x020
      - THRESH
      - RW
-     - THRESH default
-     - Detection threshold in bits 15:0.
+     - 900
+     - Detection threshold in bits 15:0, in units of 2^-16.
    * - 0x024
      - TIMING_ACQ
      - RW
-     - acquisition default
-     - Timing loop gains at acquisition, KP in bits 4:0 and KI in bits 12:8.
+     - 0x0E0B0407
+     - Timing loop gains in PULL_IN, ESTIMATE and MARKER (see below).
    * - 0x028
      - TIMING_TRK
      - RW
-     - tracking default
-     - Timing loop gains at tracking, same fields.
+     - 0x130C0709
+     - Timing loop gains in PAYLOAD.
    * - 0x02C
      - CARRIER_ACQ
      - RW
-     - acquisition default
-     - Carrier loop gains at acquisition, same fields.
+     - 0x0D0D0408
+     - Carrier loop gains in PULL_IN, ESTIMATE and MARKER.
    * - 0x030
      - CARRIER_TRK
      - RW
-     - tracking default
-     - Carrier loop gains at tracking, same fields.
+     - 0x100A0608
+     - Carrier loop gains in PAYLOAD.
    * - 0x040
      - STATUS
      - RO
@@ -266,28 +274,30 @@ unmapped address returns zero with PSLVERR.
      - FREQ_EST
      - RO
      - 0
-     - Frequency estimate of the last burst that entered PAYLOAD, bits 15:0,
-       sign-extended.
+     - Frequency estimate of the last burst that entered PAYLOAD, in bits
+       15:0, two's complement, in units of 2^-22 cycles a chip.
    * - 0x048
-     - AMPLITUDE
+     - AMP_SUM
      - RO
      - 0
-     - A of that burst, bits 15:0.
+     - S_A of that burst, the sum of Re c(0) over its K_a repetitions, in bits
+       23:0, two's complement.
    * - 0x04C
-     - NOISE_VAR
+     - NOISE_SUM
      - RO
      - 0
-     - sigma^2 of that burst, bits 23:0.
+     - S_v of that burst, the sum of Re c(a)^2 for a = 1 to 63 over its K_a
+       repetitions, shifted right by 10.
    * - 0x050
      - GAIN
      - RO
      - 0
-     - G of that burst, bits 15:0.
+     - Metric gain G of that burst in bits 15:0, in units of 2^-20.
    * - 0x060
      - DETECTS
      - RO
      - 0
-     - Detections taken, modulo 2^32.
+     - Detections, modulo 2^32.
    * - 0x064
      - FALSE_DETECTS
      - RO
@@ -297,23 +307,44 @@ unmapped address returns zero with PSLVERR.
      - BURSTS
      - RO
      - 0
-     - Bursts whose PAYLOAD ended, truncated or not.
+     - Bursts that left PAYLOAD, truncated or not.
    * - 0x06C
      - OVERFLOWS
      - RO
      - 0
      - Bursts that lost a beat to a full output buffer, counted once each.
 
-The formats of THRESH, the gains, FREQ_EST, AMPLITUDE, NOISE_VAR and GAIN, and
-their reset values, are those of the algorithm chapter's parameter table.
-Between bursts DETECTS equals FALSE_DETECTS + BURSTS, and during a burst it is
-one more.
+The four gain registers have the same fields. A gain is m / 2^s, and m = 0
+turns its path off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 3:0
+     - KP_MANT
+     - Proportional gain mantissa m.
+   * - 12:8
+     - KP_SHIFT
+     - Proportional gain shift s.
+   * - 19:16
+     - KI_MANT
+     - Integral gain mantissa m.
+   * - 28:24
+     - KI_SHIFT
+     - Integral gain shift s.
+
+The mean amplitude and noise variance are A = S_A / K_a and
+sigma^2 = 1,024 NOISE_SUM / (63 K_a), which software computes when it needs
+them. Between bursts DETECTS equals FALSE_DETECTS + BURSTS, and during a burst
+it is one more.
 
 Besides the general rules above, these writes are refused:
 
 * BURST_SYMS of 0 or above 1,008.
-* DET_REPS outside 1 to 16, PULL_REPS outside 1 to 15, and AMP_REPS other than
-  1, 2, 4, 8 or 16.
+* DET_REPS, PULL_REPS or AMP_REPS of 0.
 * A write to PRE_REPS, DET_REPS, PULL_REPS or AMP_REPS that would leave
   R < K_det + P + K_a + 10, computed with the written value and the other
   three registers as they are. The reset values meet the rule exactly, so R
@@ -321,17 +352,21 @@ Besides the general rules above, these writes are refused:
 * A write to DET_REPS while CTRL.ENABLE is set. The detector's repetition sum
   depends on K_det on every sample, so K_det changes only while the search is
   stopped.
-* A gain field outside its range in the algorithm chapter.
+* A write that sets CTRL.ENABLE while it is clear and the block is not in
+  IDLE, which happens while a burst runs on after ENABLE was cleared.
 
 CODE_SLOT has one bit, so a slot above 1 is refused as a nonzero reserved
-bit. THRESH takes any value. A low threshold makes the detector fire on noise,
-which the signal test then rejects.
+bit. THRESH and the gain fields take any value. A low threshold makes the
+detector fire on noise, which the signal test then rejects.
 
-Setting CTRL.ENABLE from 0 restarts the detector: it forgets every
-correlation and repetition sum and takes no detection until K_det + 1
-repetitions (128 (K_det + 1) samples) have been accepted after the write.
-Writing 1 while ENABLE is already set changes nothing. Clearing ENABLE stops
-the search at once, and a burst that was already detected runs to its end.
+Setting CTRL.ENABLE restarts the block's signal processing from a clean
+state: the matched filter, the detector and its sums forget every sample
+accepted up to and including the cycle of the write, and sample numbering
+restarts (see Input stream). No filtered sample comes out for the first 7
+samples, and the detector takes no detection before filtered sample
+128 (K_det + 1). Writing 1 while ENABLE is set changes nothing. Clearing ENABLE
+in SEARCH returns the block to IDLE at once, and a burst that was already
+detected runs to its end.
 
 Where requests meet
 -------------------
@@ -349,14 +384,11 @@ Where requests meet
    * - CTRL.ENABLE cleared, and the detection
      - The detection is taken, because it sees ENABLE as it was before the
        write. The burst runs to its end, and the block then goes to IDLE.
-   * - CTRL.ENABLE cleared in SEARCH while the detector is picking its peak
-     - No detection is taken.
    * - CTRL.ENABLE cleared during a burst
      - The burst runs to its end, all its beats are emitted, and the block
        goes to IDLE.
-   * - CTRL.ENABLE set again before that burst ends
-     - The detector restarts in the cycle of the write. The burst is not
-       affected, and the block enters SEARCH at its end.
+   * - CTRL.ENABLE set while a burst runs on after it was cleared
+     - Refused. The write can be repeated once STATUS.STATE reads IDLE.
    * - DET_REPS written while CTRL.ENABLE is set
      - Refused, whatever the state.
    * - A write to PRE_REPS, DET_REPS, PULL_REPS or AMP_REPS
@@ -368,22 +400,27 @@ Where requests meet
        new one. The order is free for the samples in between.
    * - A read of STATUS in the cycle the state changes
      - Returns the old state.
-   * - A read of FREQ_EST, AMPLITUDE, NOISE_VAR or GAIN in the cycle they are
+   * - A read of FREQ_EST, AMP_SUM, NOISE_SUM or GAIN in the cycle they are
        loaded
      - Returns the old value. The four are loaded in the same cycle, but
        separate reads around that cycle can mix two bursts.
    * - A counter read in the cycle it increments
      - Returns the old value.
-   * - DETECTS and FALSE_DETECTS or BURSTS incrementing together
-     - Cannot happen. A detection is taken in SEARCH only, and the other two
-       count in the cycle the block leaves a burst.
+   * - A detection and the end of a burst
+     - Cannot meet. The threshold is tested again only from the filtered
+       sample after the burst's last chip, so DETECTS never counts in the
+       cycle in which FALSE_DETECTS or BURSTS counts.
    * - A preamble detected during a burst
      - Ignored. Only a detection in SEARCH is taken.
+   * - The end of a burst, and its last symbol's beat
+     - The block is back in SEARCH while the last symbol is still processed.
+       The beat keeps the burst's code slot and ``tlast``, and a detection
+       that follows at once cannot change them.
    * - A beat's write to the output buffer, and an ``m_axis`` handshake
      - The handshake frees room from the next cycle (see Output buffer and
        truncation).
    * - ``rst_n`` falling during an APB access
-     - The access is lost and the register keeps its reset value.
+     - The access is lost and every register takes its reset value.
 
 Output buffer and truncation
 ----------------------------
@@ -426,8 +463,7 @@ Errors and flow control
 
    * - Case
      - Behaviour
-   * - Signal test failed, or marker not complete within R + 2 repetitions of
-       PULL_IN's start
+   * - Signal test failed, or no marker by the end of repetition R + 1
      - False detection. Back to SEARCH, FALSE_DETECTS counts, nothing is
        emitted.
    * - Output buffer full when a symbol's beat is written
@@ -447,17 +483,15 @@ Errors and flow control
 Latency
 -------
 
-A chip's samples are interpolated from the filtered samples around its
-on-time instant and its half-chip instant, and the matched filter needs the
-input samples around each filtered sample. The last input sample that a
-symbol needs is
+A chip is interpolated from the filtered samples around its on-time instant
+t and its half-chip instant t + 1, and each filtered sample needs the input
+samples up to 7 after it. The last input sample that a symbol needs is
 
-    k_last = floor(t_h) + 2 + H
+    k_last = floor(t_63) + 10
 
-where t_h is the half-chip instant after the symbol's chip 63, in input sample
-periods counted as in Input stream, and H is the matched filter's half length
-in samples (the algorithm chapter's RRC table). The look-ahead is H + 2 samples
-from t_h, about H + 3 from the chip's on-time instant.
+where t_63 is the on-time instant of the symbol's chip 63 in sample numbers
+(see Input stream). The look-ahead is thus 10 samples, 3 for the interpolators
+and 7 for the matched filter.
 
 Let T_in be the cycle in which sample k_last is accepted. With the output
 buffer empty and ``m_axis_tready`` high, the symbol's beat is valid on
@@ -484,10 +518,9 @@ the internal reset ends, so no transfer meets logic that is still in reset.
 These are the decoder's cycles, so both blocks open their ports in the same
 cycle.
 
-Reset drops the burst in progress and every beat in the output buffer,
+Reset drops the burst in progress and every beat in the output buffer, and
 restores every register and counter to its reset value, which leaves the block
-in IDLE with CTRL.ENABLE clear, and restarts the detector. Samples accepted
-before reset are forgotten.
+in IDLE with CTRL.ENABLE clear. Samples accepted before reset are forgotten.
 
 Shared reset
 ~~~~~~~~~~~~

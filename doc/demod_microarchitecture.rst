@@ -89,92 +89,112 @@ symbol's processing starts.
      - Input register and filter delay line written at the end of the cycle.
      -
    * - 1 to 4
-     - Symmetric pre-add, constant products, adder tree, rounding.
+     - Symmetric pre-add, constant products, adder tree, rounding to 10 bits.
      -
    * - 5
      - Filtered sample (``front_all_sample_s5``). Correlator delay line
-       shifted. Phase memory read.
+       shifted, energy sums updated.
      - Interpolator window shifted. Strobe decision.
    * - 6, 7
-     - Correlator adder tree, c_k registered at the end of 7.
+     - Correlator adder tree, c_k registered at the end of 7. Phase memory and
+       correlation ring read in 7.
      - Farrow coefficients, first Horner step.
-   * - 8, 9
-     - Differential product d_k. Product history read for
-       d_(k - 128 K_det).
-     - Horner steps, rounding. Chip strobe valid in 10
-       (``timing_carrier_chip_s10``).
-   * - 10
-     - Repetition sum D_k. Product history written with d_k.
-     - Carrier phase to table address.
-   * - 11, 12
-     - Phase memory written with c_k and D_k. Metric and threshold products.
-     - Sine and cosine, complex products.
-   * - 13
-     - Threshold compare and peak compare. Crossing registered, valid in 14.
-     - Rounding. Derotated chips valid in 14 (``carrier_corr_chip_s14``).
+   * - 8
+     - c_k rounded to cq_k.
+     - Horner steps.
+   * - 9, 10
+     - Products d_k and the leaving product, rounded. Correlation ring
+       written with cq_k at the end of 9.
+     - Rounding. Chip strobe valid in 10 (``timing_carrier_chip_s10``).
+       Carrier phase to table address.
+   * - 11
+     - Repetition sum S_k.
+     - Sine and cosine.
+   * - 12, 13
+     - Phase memory written at the end of 12. Power and level products.
+     - Complex products, rounding. Derotated chips valid in 14
+       (``carrier_corr_chip_s14``).
    * - 14
-     - Detection event valid when the sample closes a peak window
-       (``detect_ctrl_event_s14``).
+     - Threshold compare and peak compare. Crossing valid in 15
+       (``detect_ctrl_cross_s15``).
      - Chip written into the fill buffer. After chip 63 the symbol's
        processing starts in cycle 15 (c0).
 
-The threshold test of a sample is made in cycle 13, which bounds the THRESH
+The threshold test of a sample is made in cycle 14, which bounds the THRESH
 case of the interface chapter's table at 16 cycles.
+
+A restart (CTRL.ENABLE set) clears the filter and correlator delay lines, the
+energy sums and the sample counters in one cycle. The next seven accepted
+samples only fill the filter, and the eighth gives filtered sample 0.
 
 Preamble detector
 -----------------
 
-The correlator delay line holds the last 127 filtered samples, and the 64 taps
-two samples apart are summed with the signs of p by two adder trees, one for I
-and one for Q, in cycles 6 and 7. The window energy is a running sum updated
-from the sample entering and the one leaving the window.
+The correlator delay line holds the last 129 filtered samples. The 64 taps two
+samples apart are summed with the signs of p by two adder trees, one for I and
+one for Q, in cycles 6 and 7, and the result is rounded to 12 bits (cq). The
+window energy has one running sum for each sample parity, updated from the
+sample entering and the one 128 samples older.
 
-The sample phase k mod 128 addresses two memories. The phase memory holds, for
-each phase, the last correlation c and the repetition sum D. It is read in
-cycle 5 for c_(k - 128) and D_(k - 128) and written in cycle 11 with c_k and
-D_k. The next read of the same phase is at least 128 cycles later, so a read
-never meets the write of its own address. The product history is a circular
-buffer of 128 x 16 products addressed by the sample count since the restart.
-Sample k reads d_(k - 128 K_det) in cycle 8 and writes d_k in cycle 10. When
-K_det is 16 both refer to one address, and the read comes first.
+The algorithm's sum S_k = S_(k - 128) + d_k - d_(k - 128 K_det) needs the
+product that leaves the sum, which is made again from stored correlations
+rather than stored itself: a product takes 40 bits and a correlation 24. Two
+memories serve it.
 
-The sum is D_k = D_(k - 128) + d_k - d_(k - 128 K_det), kept exactly in
-integers, so it never drifts. Neither memory is reset. The detector counts the
-samples since its restart (reset, or CTRL.ENABLE set from 0) and reads c and D
-as zero while the count is below 128, and the old product as zero while it is
-below 128 K_det. A crossing is armed when the count reaches 128 (K_det + 1) and
-the control is in SEARCH.
+* The correlation ring holds cq for the last 2,048 samples, addressed by the
+  sample number modulo 2,048. Sample k reads cq_(k - 128 K_det) in cycle 7
+  and writes cq_k in cycle 9. K_det is at most 15, so the two addresses of
+  one sample differ, and the read of a later sample never meets a write of
+  its address.
+* The phase memory holds, for each of the 128 phases k mod 128, the last cq,
+  the ring value read one repetition earlier, which is
+  cq_(k - 128 (K_det + 1)) when read back, and S. It is read in cycle 7 and
+  written in cycle 12. The next read of the same phase is at least 128 cycles
+  later.
 
-The first crossing opens a peak window of 128 samples, the crossing sample
-included. The window keeps the first sample of the largest metric, and at its
-last sample the detector issues the event with the peak's sample index k*,
-D_(k*) and c_(k*). A window is abandoned when the control leaves SEARCH.
+From these the unit forms d_k from cq_k and cq_(k - 128), and the leaving
+product from cq_(k - 128 K_det) and cq_(k - 128 (K_det + 1)), with the same
+rounding, so it equals the product that entered the sum K_det repetitions
+earlier. Neither memory is reset. The detector counts the filtered samples
+since the restart and reads the phase memory as zero while the count is below
+128, and the ring as zero while it is below 128 K_det. The threshold test is
+enabled from sample 128 (K_det + 1).
+
+The first crossing in SEARCH is the detection. It opens a peak window of 128
+samples, the crossing sample included, which keeps the first sample of the
+largest power |S|^2. At the last sample of the window the detector issues
+``detect_ctrl_event_s15`` with the peak's sample number k*, S_(k*) and the
+unrounded c_(k*). The detector keeps running through every burst, and the
+control only listens to it in SEARCH and ACQUIRE.
 
 Timing and carrier recovery
 ---------------------------
 
-On a detection the control passes the start index k* + 258 to the timing unit.
-The correlation c_(k*) ends its window at k*, so the repetitions after it start
-at k* + 2, k* + 130 and k* + 258, and the timing NCO starts with mu = 0 at the
-third of these, which is the first chip of PULL_IN. ACQUIRE lasts from the
-event to that sample, at least 130 samples, and the CORDIC needs 40 cycles of
-it.
+At the event the control passes the start sample k* + 258 to the timing unit,
+which holds its NCO there with mu = 0. The correlation c_(k*) ends its window
+at k*, so the following repetitions start at k* + 2, k* + 130 and k* + 258,
+and the third is the first of PULL_IN. ACQUIRE's jobs (two CORDIC runs and a
+division) take about 60 cycles, and the first strobe comes at least 134
+samples after the event.
 
-The timing NCO holds the next on-time instant and the next half-chip instant.
-A filtered sample m produces a strobe when m = floor(t_h) + 2, with t_h the
-half-chip instant, because both interpolation windows are then complete. The
-window register holds the last six filtered samples, which covers both
-windows. A strobe is one ``dm_chip_t`` with the two interpolated samples.
+The interpolation instant of the half-chip sample is exactly one sample after
+the on-time instant, so both use one mu. A filtered sample m produces a
+strobe when m = floor(t) + 3, t being the chip's on-time instant, because
+both four-sample windows are then complete. The window register holds five
+filtered samples. A strobe is one ``dm_chip_t`` with the two interpolated
+samples, each 11 bits.
 
-The carrier NCO advances once a strobe. The two samples of a strobe are
-derotated with their own phases, which the algorithm chapter gives, by two
-complex multipliers sharing one quarter-wave table with two read ports.
+The carrier NCO advances once a strobe. The on-time sample is derotated with
+the NCO phase and the half-chip sample with that phase plus half the
+frequency word, by two complex multipliers that share a cosine table with two
+read ports.
 
 Both loops take one error per symbol or preamble repetition from the decision
-unit and hold it until the first strobe of the symbol two later. An error from
-symbol s is therefore applied from chip 0 of symbol s + 2, whatever the
-clock. The error arrives by c40, and chip 0 of symbol s + 2 reaches the timing
-NCO at c119 at the earliest, so the hold never waits.
+unit and apply it between chip 63 of the next symbol and chip 0 of the one
+after, so an error from symbol s acts from chip 0 of symbol s + 2, whatever
+the clock. The error arrives by c40, and the strobe of chip 63 of symbol
+s + 1 comes at least 127 cycles after that of symbol s, so the update never
+waits.
 
 Symbol correlator
 -----------------
@@ -186,19 +206,21 @@ transform register. The transform is the constant-geometry form of the
 Sylvester Hadamard transform: one stage of 32 complex butterflies, whose
 outputs x(2i) + x(2i + 1) go to position i and x(2i) - x(2i + 1) to position
 i + 32, is applied six times in c1 to c6, and the register then holds c(a) in
-natural row order from c7. Each stage adds one bit.
+natural row order from c7. The arithmetic is exact, so the result equals the
+algorithm's transform bit for bit. Each stage adds one bit, from 11 to 17.
 
-The cover generator runs one LFSR step a cycle and fills the next symbol's 64
-cover chips in c23 to c86. For the first payload symbol it is seeded in the
-second marker repetition, once the control has seen that repetition's sign.
-Because despreading is applied to the buffered symbol, the choice between p
-and the cover is made at c0 and needs no guess about the marker.
+The cover generator steps its LFSR once a cycle and fills the next symbol's
+64 cover chips in c23 to c86. It is seeded after the marker's second
+repetition has been found negative (c8), which leaves time to fill the first
+payload symbol's cover before its c0. Because despreading is applied to the
+buffered symbol, the choice between p and the cover is made at c0 and needs
+no guess about the marker.
 
-The early and late correlations use the half-chip hold buffer and the winner's
-row. The signs are the row's Hadamard entries, the parity of the bitwise AND
-of row and chip index, times the despreading signs. Eight chips a cycle are
-summed in c15 to c22, and chip 0's early term uses the last half-chip sample
-of the previous symbol, which is kept in a register.
+The timing error uses the half-chip hold buffer and the winner's row: the sum
+over chips k = 0 to 62 of (w_k - w_(k + 1)) times half-chip sample k, where
+w_k is the row's Hadamard entry, the parity of the bitwise AND of row and
+chip index, times the despreading sign. Eight chips a cycle are summed in
+c15 to c22.
 
 Symbol schedule
 ---------------
@@ -210,30 +232,31 @@ Symbol schedule
      - Work
      - Unit
    * - c0
-     - Buffer swap, despreading, transform load.
-     - corr
+     - Buffer swap, despreading, transform load. The control's symbol
+       information (kind, payload index, last, code slot) is latched with
+       the symbol.
+     - corr, ctrl
    * - c1 to c6
      - Six butterfly stages.
      - corr
+   * - c7
+     - Re c(0) into S_A in ESTIMATE, its sign to the control in MARKER.
+     - decide
    * - c7 to c14
      - Eight rows a cycle: argmax by an eight-way compare and a running
-       maximum, metric products.
+       maximum (PAYLOAD only, row 0 otherwise), metric products (PAYLOAD).
      - decide, out
    * - c8 to c15
      - Metric rounding, offset and clamp into the beat register.
      - out
-   * - c7
-     - Re c(0) into the amplitude sum in ESTIMATE, its sign to the control
-       in MARKER.
-     - decide
    * - c7 to c69
-     - One row a cycle squared into the noise sum (ESTIMATE only).
+     - One row a cycle squared into S_v (ESTIMATE only).
      - decide
    * - c15
      - Winner and its c(a) registered.
      - decide
    * - c15 to c22
-     - Early and late correlations.
+     - Timing error sum over the half-chip samples.
      - corr
    * - c15 to c32
      - CORDIC on the winner's c(a), phase error valid in c33.
@@ -242,7 +265,7 @@ Symbol schedule
      - Beat written to the output buffer, one word a cycle.
      - out
    * - c23 to c25
-     - Timing error, normalized, valid in c26.
+     - Timing error product with the winner, scaling, valid in c26.
      - decide
    * - c26 to c40
      - Loop filters of both loops, held for symbol s + 2.
@@ -250,46 +273,54 @@ Symbol schedule
    * - c70 to c75
      - Signal test after the last ESTIMATE repetition.
      - decide
-   * - c80
-     - A burst that ends here leaves for SEARCH or IDLE.
-     - ctrl
+   * - c76 to about c120
+     - G by the divider after a passing test.
+     - decide
 
-Every unit is done with a symbol by c80, and the next symbol starts at c127 at
-the earliest. The transform register is read until c69, the half-chip hold
-buffer until c22 and the cover chips until c22. No job of one symbol
-overlaps the same job of the next.
+Every per-symbol job ends by c75, and the next symbol starts at c127 at the
+earliest. A chip lasts at least 1.998 samples at the clamped timing rate, and
+the timing loop's proportional step can move one strobe by up to half a
+sample, so a symbol is never shorter than 127.4 samples. The transform register is read until c69, the half-chip hold buffer
+and the cover chips until c22. No job of one symbol overlaps the same job of
+the next. The divider runs once a burst and has at least two marker
+repetitions before the first payload symbol needs G.
 
-A burst ends only at c80 of the repetition or symbol that decides its end (a
-failed signal test, the timeout, or the last payload symbol), when no work of
-the burst is left in any unit. The CORDIC and the divider are therefore free
-when the next detection arrives, and its jobs never meet those of the
-burst before.
+A burst ends at the strobe of a last chip (the interface chapter, Burst
+sequence), while that symbol is still to be processed. The detector's next
+event comes at least 128 samples later, by which time the symbol's CORDIC job
+has ended, so ACQUIRE's jobs never meet those of the burst before. The
+symbol's code slot and last flag travel with it from c0, because the control
+samples a new configuration at the next detection, which can come before the
+symbol's beat is written.
 
 Decision and estimation
 -----------------------
 
-The CORDIC is iterative, one micro-rotation a cycle after a quadrant
-pre-rotation. It takes three jobs: the frequency estimate from the angle of
-D_(k*) and the initial phase from c_(k*) in ACQUIRE, one after the other,
-and the phase error of each repetition and symbol from PULL_IN on. The jobs
-of ACQUIRE end before PULL_IN's first symbol exists, so the three never meet.
+The CORDIC is iterative, 16 micro-rotations at one a cycle after a
+half-plane fold. In ACQUIRE it computes the angle and magnitude of S_(k*) and
+then the angle of c_(k*), from which the unit forms the carrier NCO's
+frequency word and initial phase. The sequential divider, one quotient bit a
+cycle, turns the magnitude of S_(k*) into the timing error scale in the same
+time. From PULL_IN on the CORDIC takes the phase error of every repetition and
+symbol. The jobs of ACQUIRE end before PULL_IN's first symbol exists, so the
+CORDIC's users never meet.
 
-In ESTIMATE the unit sums S_A, the sum of Re c(0), and S_v, the sum of
-Re c(a)^2 for a = 1 to 63, over the K_a repetitions, with one multiplier. After
-the last ESTIMATE repetition it makes the signal test without a divide,
-S_A > 0 and 63 S_A^2 >= S^2 K_a S_v, in c70 to c75. A passing burst starts the
-sequential divider, which produces one quotient bit a cycle. It computes
-G = min(63 S_A / S_v, 43 K_a / S_A) and sigma^2 = S_v / (63 K_a), and A is
-S_A / K_a by a shift, since K_a is a power of two. The divider needs about 70
-cycles once a burst and is done long before the first payload symbol, which
-comes at least two marker repetitions later.
+In ESTIMATE the unit sums S_A and S_v over the K_a repetitions with one
+multiplier. After the last ESTIMATE repetition it makes the signal test
+without a divide, S_A > 0 and 1,008 S_A^2 >= 49 K_a S_v, in c70 to c75. A
+passing burst starts the divider on the two quotients of G, whose smaller one
+is kept and saturated to 16 bits.
+
+The timing error is the real part of the winner's c(a) times the conjugate
+of the half-chip sum, multiplied by the scale from ACQUIRE and shifted. The
+products are formed over three cycles with two multipliers.
 
 Metric output
 -------------
 
 In PAYLOAD the output unit scales eight rows a cycle, mu(a) = clamp(round(G
-Re c(a)) + 20, 0, 63), with eight multipliers, and fills the 384-bit beat
-register by c16.
+Re c(a)) + 20, 0, 63), with eight 16 x 17 multipliers, and fills the 384-bit
+beat register by c16.
 
 The output buffer is one ``fk_ram_1r1w`` of 256 words of 32 bits, split into
 16 slots of 16 words, of which a beat uses 12. A slot's ``tlast`` and
@@ -297,15 +328,15 @@ The output buffer is one ``fk_ram_1r1w`` of 256 words of 32 bits, split into
 consecutive cycles from c16. The reader starts a beat when a complete one is
 in the RAM and its assembly register is free, reads 12 words in 12 cycles and
 passes the assembled beat to the output register, which drives ``m_axis`` and
-loads when it is empty or its beat is being taken. While the sink is stalled
-the buffer holds 16 beats, the assembly and output registers included.
+loads when it is empty or its beat is being taken. The 16 beats of the
+buffer include the assembly and output registers.
 
 A pending count rises when a write starts and falls when ``m_axis`` accepts a
 beat, both registered. A symbol overflows when the count is 16 at c16. A count
 below 16 leaves at least one slot whose read has finished, so the writer never
-meets the reader on one address. The writer and the reader move one word a
-cycle, so a beat takes 12 cycles to drain while a new beat comes every 127
-cycles or more.
+meets the reader on one address, which the two-port macro could not resolve.
+A beat takes 12 cycles to drain while a new beat comes every 127 cycles or
+more.
 
 The truncation state has two bits: the burst has written a beat, and a
 stand-in is owed. The first overflow of a burst sets the stand-in flag if the
@@ -324,50 +355,54 @@ Control
      - Event
      - To
    * - IDLE
-     - CTRL.ENABLE set (the detector restarts)
+     - CTRL.ENABLE set. The signal processing restarts.
      - SEARCH
    * - SEARCH
      - CTRL.ENABLE cleared
      - IDLE
    * - SEARCH
-     - Detection event. Configuration sampled, DETECTS counts.
+     - Crossing. Configuration sampled, DETECTS counts.
      - ACQUIRE
    * - ACQUIRE
-     - First chip strobe of the correlator (sample k* + 258)
+     - First chip strobe (sample k* + 258)
      - PULL_IN
    * - PULL_IN
-     - P repetitions processed (c7 of the last)
+     - Chip 0 of repetition P
      - ESTIMATE
    * - ESTIMATE
-     - K_a repetitions processed and the signal test passed (c75 of the last)
+     - Chip 0 of repetition P + K_a
      - MARKER
-   * - ESTIMATE
-     - Signal test failed. FALSE_DETECTS counts at c80.
-     - SEARCH or IDLE
    * - MARKER
-     - Second negative repetition in a row (c8). STATUS burst values loaded.
+     - Second negative repetition in a row (its c8). The burst status
+       registers are loaded.
      - PAYLOAD
-   * - PULL_IN, ESTIMATE, MARKER
-     - Repetition R + 2 since PULL_IN's start processed without a marker.
-       FALSE_DETECTS counts at c80.
+   * - MARKER
+     - Last chip of repetition P + K_a after a failed signal test, or of
+       repetition R + 2 after repetition R + 1 ended without a marker.
+       FALSE_DETECTS counts.
      - SEARCH or IDLE
    * - PAYLOAD
-     - c80 of symbol N - 1. BURSTS counts.
+     - Last chip of symbol N - 1. BURSTS counts.
      - SEARCH or IDLE
 
-The return goes to IDLE when CTRL.ENABLE is clear. The control tells the
-correlator at each c0 what the symbol is (preamble repetition or payload
-symbol a) and whether it is the burst's last. It counts repetitions and
-symbols in correlator symbols, which come from strobes, so no state times out
-on clocks. The timing unit stops producing strobes after the last chip of the
-burst, and after a false detection at its c80.
+The return goes to IDLE when CTRL.ENABLE is clear. Every transition after
+ACQUIRE is tied to a chip strobe or to the processing of a repetition, which
+the strobes drive, so the state follows the waveform and never a count of
+clocks. The decisions that end a burst are ready long before the end: the
+marker sign at c8 and the signal test at c75 of a repetition, while the end
+they cause comes at the last chip of the next repetition. On leaving a burst
+the control passes the last strobe's sample number to the detector, which
+tests crossings from the next sample. The timing unit produces no strobe
+after the burst's last chip. The repetition after the second negative marker
+repetition is payload symbol 0, whose c0 comes after the transition to
+PAYLOAD.
 
 The APB slave follows the decoder's register block: the address is decoded in
 the setup phase and registered, and the access phase completes with no wait
-state. A configuration write is checked against its field range and, for the
-four repetition registers, against the sum rule computed from the register
-values with the written one in place, in the setup phase. The counters use
-the decoder's split form, with a registered step and a 16-bit carry chain.
+state. A write is checked against its field's range and, for the four
+repetition registers, against the sum rule computed from the register values
+with the written one in place. The counters use the decoder's split form,
+with a registered step and a 16-bit carry chain.
 
 Memories
 --------
@@ -383,28 +418,28 @@ Smaller arrays are flops.
      - Bits
      - Mapping
    * - Filter delay line
-     - RRC taps x 24
-     - under 1,000
+     - 15 x 24
+     - 360
      - flops
    * - Correlator delay line
-     - 127 x 24, every tap read on every sample
-     - 3,048
+     - 129 x 20, every tap read on every sample
+     - 2,580
      - flops
-   * - Phase memory
-     - 128 x (c, 36 bits, and D, 40 bits)
-     - 9,728
-     - ``fk_ram_1r1w``, three 2P 256x32 macros
-   * - Product history
-     - 2,048 x 32 (16 repetitions of d)
-     - 65,536
+   * - Correlation ring
+     - 2,048 x 24
+     - 49,152
      - ``fk_ram_1r1w``, eight 2P 256x32 macros
+   * - Phase memory
+     - 128 x (cq 24, old ring value 24, S 48)
+     - 12,288
+     - ``fk_ram_1r1w``, three 2P 256x32 macros
    * - Chip buffers
-     - two streams x fill and hold x 64 x 24
-     - 6,144 in four arrays of 1,536
+     - two streams x fill and hold x 64 x 22
+     - 5,632 in four arrays of 1,408
      - flops, read 64 at once
    * - Transform register
-     - 64 x 36
-     - 2,304
+     - 64 x 34
+     - 2,176
      - flops
    * - Output buffer
      - 256 x 32, 16 slots
@@ -412,8 +447,8 @@ Smaller arrays are flops.
      - ``fk_ram_1r1w``, one 2P 256x32 macro
 
 The chip buffers and the transform register are read whole at c0 and by row
-slices afterwards, which a macro cannot do. The phase memory and the product
-history see one read and one write a sample, which the two-port macros give.
+slices afterwards, which a macro cannot do. The ring and the phase memory see
+one read and one write a sample, which the two-port macros give.
 
 Latency
 -------
@@ -461,28 +496,28 @@ The figures are estimates from the unit contents, not from a synthesis run.
      - Flops
      - Macros
    * - Front end
-     - 8 k
-     - 1 k
+     - 5 k
+     - 0.5 k
      -
    * - Detector
      - 30 k
-     - 4.5 k
+     - 3.5 k
      - 11
    * - Timing
-     - 10 k
-     - 0.6 k
+     - 8 k
+     - 0.5 k
      -
    * - Carrier
-     - 8 k
+     - 6 k
      - 0.3 k
      -
    * - Correlator
      - 25 k
-     - 8.5 k
+     - 8 k
      -
    * - Decision
-     - 10 k
-     - 0.8 k
+     - 12 k
+     - 1 k
      -
    * - Output
      - 8 k
@@ -493,13 +528,13 @@ The figures are estimates from the unit contents, not from a synthesis run.
      - 0.8 k
      -
    * - Total
-     - about 105 k
-     - about 18 k
+     - about 100 k
+     - about 16 k
      - 12
 
 At the density of the decoder's gf32 synthesis (``make synth``, 34.0 mm^2 for
-2.08 M cells, about 16 um^2 a cell), the logic takes
-about 1.7 mm^2 and the twelve 2P 256x32 macros 1.16 mm^2, so the block needs
-about 3 mm^2 before halos. The product history is the largest single item,
-and a smaller K_det maximum shrinks it in steps of one macro per two
-repetitions.
+2.08 M cells, about 16 um^2 a cell), the logic takes about 1.6 mm^2 and the
+twelve 2P 256x32 macros 1.16 mm^2, so the block needs about 3 mm^2 before
+halos. The correlation ring is the largest single item. Its eight macros are
+set by the 2,048 words that K_det up to 15 needs, and each macro holds only
+24 of its 32 bits.
