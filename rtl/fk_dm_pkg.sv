@@ -19,17 +19,32 @@ package fk_dm_pkg;
 
   // datapath widths
   localparam int unsigned SAMPLE_W = 12;
-  localparam int unsigned FILT_W = 12;
+  localparam int unsigned MF_HALF = 7;
+  localparam int unsigned MF_TAPS = 2 * MF_HALF + 1;
+  localparam int unsigned MF_TAP_W = 8;
+  localparam int unsigned FILT_W = 10;
   localparam int unsigned DET_CORR_W = FILT_W + CHIP_INDEX_W;
-  localparam int unsigned DIFF_W = 16;
-  localparam int unsigned DET_REPS_MAX = 16;
-  localparam int unsigned DSUM_W = DIFF_W + $clog2(DET_REPS_MAX);
-  localparam int unsigned CHIP_W = 12;
+  localparam int unsigned CQ_W = 12;
+  localparam int unsigned DIFF_W = 20;
+  localparam int unsigned DET_REPS_MAX = 15;
+  localparam int unsigned SUM_W = 24;
+  localparam int unsigned POWER_W = 2 * SUM_W;
+  localparam int unsigned ENERGY_W = 26;
+  localparam int unsigned RING_DEPTH = 2048;
+  localparam int unsigned RING_ADDR_W = $clog2(RING_DEPTH);
+  localparam int unsigned CHIP_W = 11;
   localparam int unsigned ROW_VALUE_W = CHIP_W + ROW_W;
-  localparam int unsigned EARLY_LATE_W = CHIP_W + CHIP_INDEX_W;
+  localparam int unsigned TIMING_SUM_W = CHIP_W + 1 + CHIP_INDEX_W;
   localparam int unsigned LOOP_ERROR_W = 16;
-  localparam int unsigned CARRIER_PHASE_W = 16;
-  localparam int unsigned CARRIER_FREQ_W = 16;
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned CORDIC_STEPS = 16;
+  localparam int unsigned NCO_FRAC_W = 24;
+  localparam int unsigned MU_W = 8;
+  localparam int unsigned CARRIER_PHASE_W = NCO_FRAC_W;
+  localparam int unsigned CARRIER_FREQ_W = 18;
+  localparam int unsigned TIMING_RATE_W = 16;
+  localparam int unsigned TIMING_SCALE_W = 24;
+  localparam int unsigned COS_TABLE_W = 10;
   localparam int unsigned SAMPLE_INDEX_W = 16;
 
   // metrics and output beat
@@ -41,21 +56,22 @@ package fk_dm_pkg;
   // burst parameters and register fields
   localparam int unsigned BURST_SYMS_MAX = 1008;
   localparam int unsigned BURST_SYMS_W = 10;
-  localparam int unsigned PRE_REPS_W = 8;
-  localparam int unsigned DET_REPS_W = 5;
-  localparam int unsigned PULL_REPS_MAX = 15;
-  localparam int unsigned PULL_REPS_W = 4;
-  localparam int unsigned AMP_REPS_MAX = 16;
-  localparam int unsigned AMP_REPS_W = 5;
+  localparam int unsigned PRE_REPS_W = 6;
+  localparam int unsigned REPS_W = 4;
+  localparam int unsigned REPS_MAX = 15;
   localparam int unsigned REPS_SLACK = 10;
   localparam int unsigned THRESH_W = 16;
-  localparam int unsigned GAIN_FIELD_W = 5;
-  localparam int unsigned GAIN_KI_LSB = 8;
+  localparam int unsigned GAIN_MANT_W = 4;
+  localparam int unsigned GAIN_SHIFT_W = 5;
+  localparam int unsigned GAIN_KP_SHIFT_LSB = 8;
+  localparam int unsigned GAIN_KI_MANT_LSB = 16;
+  localparam int unsigned GAIN_KI_SHIFT_LSB = 24;
   localparam int unsigned STATE_W = 3;
-  localparam int unsigned FREQ_EST_W = 16;
-  localparam int unsigned AMPLITUDE_W = 16;
-  localparam int unsigned NOISE_VAR_W = 24;
+  localparam int unsigned FREQ_EST_W = ANGLE_W;
+  localparam int unsigned AMP_SUM_W = 24;
+  localparam int unsigned NOISE_SUM_SHIFT = 10;
   localparam int unsigned GAIN_W = 16;
+  localparam int unsigned GAIN_FRAC = 20;
   localparam int unsigned COUNT_W = 32;
 
   // reset values
@@ -64,7 +80,23 @@ package fk_dm_pkg;
   localparam int unsigned DET_REPS_DEFAULT = 8;
   localparam int unsigned PULL_REPS_DEFAULT = 6;
   localparam int unsigned AMP_REPS_DEFAULT = 8;
+  localparam int unsigned THRESH_DEFAULT = 900;
+  localparam logic [APB_DATA_W-1:0] TIMING_ACQ_DEFAULT = 32'h0E0B_0407;
+  localparam logic [APB_DATA_W-1:0] TIMING_TRK_DEFAULT = 32'h130C_0709;
+  localparam logic [APB_DATA_W-1:0] CARRIER_ACQ_DEFAULT = 32'h0D0D_0408;
+  localparam logic [APB_DATA_W-1:0] CARRIER_TRK_DEFAULT = 32'h100A_0608;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h464B_0240;
+
+  // waveform constants of the algorithm chapter
+  localparam logic [CHIPS-1:0] PREAMBLE_NEGATIVE = 64'h0FBB_19AA_1852_D068;
+  typedef logic signed [MF_TAP_W-1:0] mf_tap_t;
+  localparam mf_tap_t [MF_HALF:0] MF_COEFFS = {
+    8'sd1, -8'sd3, 8'sd3, 8'sd7, -8'sd16, -8'sd10, 8'sd70, 8'sd127
+  };
+  localparam int unsigned COVER_LEN = 17;
+  localparam int unsigned COVER_TAP = 14;
+  localparam int unsigned SIGNAL_S2_X16 = 49;
+  localparam int unsigned GAIN_CAP = 43;
 
   // register byte addresses
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
@@ -82,8 +114,8 @@ package fk_dm_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_CARRIER_TRK = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_FREQ_EST = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_AMPLITUDE = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] ADDR_NOISE_VAR = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AMP_SUM = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_NOISE_SUM = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_GAIN = 12'h050;
   localparam logic [APB_ADDR_W-1:0] ADDR_DETECTS = 12'h060;
   localparam logic [APB_ADDR_W-1:0] ADDR_FALSE_DETECTS = 12'h064;
@@ -93,10 +125,9 @@ package fk_dm_pkg;
   // detector timing, in filtered samples
   localparam int unsigned PEAK_WINDOW = PHASES;
   localparam int unsigned START_OFFSET = 2 * PHASES + SAMPLES_PER_CHIP;
-  localparam int unsigned PRODUCT_DEPTH = PHASES * DET_REPS_MAX;
 
-  // false detection timeout, repetitions after PULL_IN's start beyond R
-  localparam int unsigned MARKER_TIMEOUT_EXTRA = 2;
+  // last repetition that can hold the marker is R + 1
+  localparam int unsigned MARKER_TIMEOUT_EXTRA = 1;
   localparam int unsigned MARKER_REPS = 2;
 
   // output buffer
@@ -112,8 +143,8 @@ package fk_dm_pkg;
   localparam int unsigned FRONT_DEPTH = 5;
   localparam int unsigned TIMING_DEPTH = 5;
   localparam int unsigned CARRIER_DEPTH = 4;
-  localparam int unsigned THRESH_TEST_CYCLE = 13;
-  localparam int unsigned DETECT_EVENT_CYCLE = 14;
+  localparam int unsigned THRESH_TEST_CYCLE = 14;
+  localparam int unsigned DETECT_EVENT_CYCLE = 15;
   localparam int unsigned SYMBOL_START_CYCLE = 15;
   localparam int unsigned ROWS_VALID_CYCLE = 7;
   localparam int unsigned ROWS_PER_CYCLE = 8;
@@ -122,8 +153,8 @@ package fk_dm_pkg;
   localparam int unsigned TIMING_ERROR_CYCLE = 26;
   localparam int unsigned PHASE_ERROR_CYCLE = 33;
   localparam int unsigned LOOP_READY_CYCLE = 40;
+  localparam int unsigned MARKER_SIGN_CYCLE = 8;
   localparam int unsigned SIGNAL_TEST_CYCLE = 75;
-  localparam int unsigned BURST_EXIT_CYCLE = 80;
   localparam int unsigned SYMBOL_CYCLES_MIN = 127;
   localparam int unsigned LATENCY = 57;
   localparam int unsigned WRITE_LEAD = 26;
@@ -151,14 +182,19 @@ package fk_dm_pkg;
   } det_corr_iq_t;
 
   typedef struct packed {
+    logic signed [CQ_W-1:0] q;
+    logic signed [CQ_W-1:0] i;
+  } cq_iq_t;
+
+  typedef struct packed {
     logic signed [DIFF_W-1:0] q;
     logic signed [DIFF_W-1:0] i;
   } diff_iq_t;
 
   typedef struct packed {
-    logic signed [DSUM_W-1:0] q;
-    logic signed [DSUM_W-1:0] i;
-  } dsum_iq_t;
+    logic signed [SUM_W-1:0] q;
+    logic signed [SUM_W-1:0] i;
+  } sum_iq_t;
 
   typedef struct packed {
     logic signed [CHIP_W-1:0] q;
@@ -171,12 +207,19 @@ package fk_dm_pkg;
   } row_iq_t;
 
   typedef struct packed {
-    logic signed [EARLY_LATE_W-1:0] q;
-    logic signed [EARLY_LATE_W-1:0] i;
-  } early_late_iq_t;
+    logic signed [TIMING_SUM_W-1:0] q;
+    logic signed [TIMING_SUM_W-1:0] i;
+  } timing_sum_iq_t;
 
   typedef row_iq_t [ROWS-1:0] rows_t;
   typedef chip_iq_t [CHIPS-1:0] chip_block_t;
+
+  // phase memory word
+  typedef struct packed {
+    cq_iq_t  last;
+    cq_iq_t  ring_old;
+    sum_iq_t sum;
+  } phase_word_t;
 
   // control states, as read in STATUS
   typedef enum logic [STATE_W-1:0] {
@@ -196,23 +239,28 @@ package fk_dm_pkg;
     SYMBOL_PAYLOAD
   } dm_symbol_kind_e;
 
-  // loop gains of one register
+  // one gain m / 2^s
   typedef struct packed {
-    logic [GAIN_FIELD_W-1:0] ki;
-    logic [GAIN_FIELD_W-1:0] kp;
-  } dm_gains_t;
+    logic [GAIN_SHIFT_W-1:0] shift;
+    logic [GAIN_MANT_W-1:0]  mant;
+  } dm_gain_t;
+
+  typedef struct packed {
+    dm_gain_t ki;
+    dm_gain_t kp;
+  } dm_loop_gains_t;
 
   // configuration sampled at detection
   typedef struct packed {
     burst_syms_t burst_syms;
     logic code_slot;
     logic [PRE_REPS_W-1:0] pre_reps;
-    logic [PULL_REPS_W-1:0] pull_reps;
-    logic [AMP_REPS_W-1:0] amp_reps;
-    dm_gains_t timing_acq;
-    dm_gains_t timing_trk;
-    dm_gains_t carrier_acq;
-    dm_gains_t carrier_trk;
+    logic [REPS_W-1:0] pull_reps;
+    logic [REPS_W-1:0] amp_reps;
+    dm_loop_gains_t timing_acq;
+    dm_loop_gains_t timing_trk;
+    dm_loop_gains_t carrier_acq;
+    dm_loop_gains_t carrier_trk;
   } dm_burst_cfg_t;
 
   // front end to detector and timing, one filtered sample
@@ -226,11 +274,11 @@ package fk_dm_pkg;
   typedef struct packed {
     logic valid;
     sample_index_t peak_index;
-    dsum_iq_t dsum;
+    sum_iq_t sum;
     det_corr_iq_t corr;
-  } dm_detect_t;
+  } dm_peak_t;
 
-  // control to timing, first chip of PULL_IN
+  // control to timing, on-time instant of the first PULL_IN chip
   typedef struct packed {
     logic valid;
     sample_index_t start_index;
@@ -239,15 +287,18 @@ package fk_dm_pkg;
   // one chip strobe, on-time and half-chip samples
   typedef struct packed {
     logic valid;
+    sample_index_t sample;
+    logic [CHIP_INDEX_W-1:0] chip;
     chip_iq_t on_time;
     chip_iq_t half;
   } dm_chip_t;
 
-  // control to correlator at c0
+  // control to correlator at c0, carried with the symbol
   typedef struct packed {
     dm_symbol_kind_e kind;
     burst_syms_t index;
     logic last;
+    logic code_slot;
   } dm_symbol_info_t;
 
   // correlator to decision and output, rows held from c7
@@ -263,29 +314,29 @@ package fk_dm_pkg;
 
   typedef struct packed {
     logic valid;
-    early_late_iq_t early;
-    early_late_iq_t late;
-  } dm_early_late_t;
+    timing_sum_iq_t sum;
+  } dm_timing_sum_t;
 
   typedef struct packed {
     logic valid;
     logic signed [LOOP_ERROR_W-1:0] value;
   } dm_loop_error_t;
 
-  // decision to carrier, in ACQUIRE
+  // decision to carrier and timing, end of ACQUIRE's jobs
   typedef struct packed {
     logic valid;
+    logic signed [FREQ_EST_W-1:0] freq_est;
     logic signed [CARRIER_FREQ_W-1:0] freq;
     logic [CARRIER_PHASE_W-1:0] phase;
-  } dm_nco_load_t;
+    logic [TIMING_SCALE_W-1:0] timing_scale;
+  } dm_acquire_t;
 
-  // decision to control, after ESTIMATE
+  // decision to control, after the last ESTIMATE repetition
   typedef struct packed {
     logic valid;
     logic pass;
-    logic signed [FREQ_EST_W-1:0] freq_est;
-    logic [AMPLITUDE_W-1:0] amplitude;
-    logic [NOISE_VAR_W-1:0] noise_var;
+    logic signed [AMP_SUM_W-1:0] amp_sum;
+    logic [COUNT_W-1:0] noise_sum;
     logic [GAIN_W-1:0] gain;
   } dm_estimate_t;
 
@@ -310,9 +361,8 @@ package fk_dm_pkg;
   endfunction
 
   // repetition sum rule of the four repetition registers
-  function automatic logic reps_ok(logic [PRE_REPS_W-1:0] pre_reps, logic [DET_REPS_W-1:0] det_reps,
-                                   logic [PULL_REPS_W-1:0] pull_reps,
-                                   logic [AMP_REPS_W-1:0] amp_reps);
+  function automatic logic reps_ok(logic [PRE_REPS_W-1:0] pre_reps, logic [REPS_W-1:0] det_reps,
+                                   logic [REPS_W-1:0] pull_reps, logic [REPS_W-1:0] amp_reps);
     return 32'(pre_reps) >= 32'(det_reps) + 32'(pull_reps) + 32'(amp_reps) + REPS_SLACK;
   endfunction
 
