@@ -8,12 +8,9 @@
 #define FK_DEMOD_METRIC_ERASED 20u
 #define FK_DEMOD_BURST_SYMS_MIN 1u
 #define FK_DEMOD_BURST_SYMS_MAX 1008u
-#define FK_DEMOD_PRE_REPS_MAX 255u
-#define FK_DEMOD_DET_REPS_MIN 1u
-#define FK_DEMOD_DET_REPS_MAX 16u
-#define FK_DEMOD_PULL_REPS_MIN 1u
-#define FK_DEMOD_PULL_REPS_MAX 15u
-#define FK_DEMOD_AMP_REPS_MAX 16u
+#define FK_DEMOD_PRE_REPS_MAX 63u
+#define FK_DEMOD_REPS_MIN 1u
+#define FK_DEMOD_REPS_MAX 15u
 #define FK_DEMOD_REPS_SLACK 10u
 #define FK_DEMOD_BUFFER_BEATS 16u
 #define FK_DEMOD_LATENCY 57u
@@ -21,11 +18,6 @@
 /* R must be at least K_det + P + K_a + 10 after every write of the four */
 #define FK_DEMOD_REPS_OK(pre, det, pull, amp)                                                      \
   ((unsigned)(pre) >= (unsigned)(det) + (unsigned)(pull) + (unsigned)(amp) + FK_DEMOD_REPS_SLACK)
-
-/* K_a is a power of two */
-#define FK_DEMOD_AMP_REPS_OK(amp)                                                                  \
-  ((unsigned)(amp) != 0u && (unsigned)(amp) <= FK_DEMOD_AMP_REPS_MAX &&                            \
-   ((unsigned)(amp) & ((unsigned)(amp) - 1u)) == 0u)
 
 /* s_axis sample */
 #define FK_DEMOD_SAMPLE_I_SHIFT 0u
@@ -52,8 +44,8 @@
 #define FK_DEMOD_CARRIER_TRK 0x030u
 #define FK_DEMOD_STATUS 0x040u
 #define FK_DEMOD_FREQ_EST 0x044u
-#define FK_DEMOD_AMPLITUDE 0x048u
-#define FK_DEMOD_NOISE_VAR 0x04Cu
+#define FK_DEMOD_AMP_SUM 0x048u
+#define FK_DEMOD_NOISE_SUM 0x04Cu
 #define FK_DEMOD_GAIN 0x050u
 #define FK_DEMOD_DETECTS 0x060u
 #define FK_DEMOD_FALSE_DETECTS 0x064u
@@ -80,30 +72,41 @@
 
 /* repetition registers */
 #define FK_DEMOD_PRE_REPS_VALUE_SHIFT 0u
-#define FK_DEMOD_PRE_REPS_VALUE_MASK 0x000000FFu
+#define FK_DEMOD_PRE_REPS_VALUE_MASK 0x0000003Fu
 #define FK_DEMOD_PRE_REPS_RESET 32u
 #define FK_DEMOD_DET_REPS_VALUE_SHIFT 0u
-#define FK_DEMOD_DET_REPS_VALUE_MASK 0x0000001Fu
+#define FK_DEMOD_DET_REPS_VALUE_MASK 0x0000000Fu
 #define FK_DEMOD_DET_REPS_RESET 8u
 #define FK_DEMOD_PULL_REPS_VALUE_SHIFT 0u
 #define FK_DEMOD_PULL_REPS_VALUE_MASK 0x0000000Fu
 #define FK_DEMOD_PULL_REPS_RESET 6u
 #define FK_DEMOD_AMP_REPS_VALUE_SHIFT 0u
-#define FK_DEMOD_AMP_REPS_VALUE_MASK 0x0000001Fu
+#define FK_DEMOD_AMP_REPS_VALUE_MASK 0x0000000Fu
 #define FK_DEMOD_AMP_REPS_RESET 8u
 
-/* THRESH */
+/* THRESH, in units of 2^-16 */
 #define FK_DEMOD_THRESH_VALUE_SHIFT 0u
 #define FK_DEMOD_THRESH_VALUE_MASK 0x0000FFFFu
+#define FK_DEMOD_THRESH_RESET 900u
 
-/* loop gain registers, the same fields in all four */
-#define FK_DEMOD_GAIN_KP_SHIFT 0u
-#define FK_DEMOD_GAIN_KP_MASK 0x0000001Fu
-#define FK_DEMOD_GAIN_KI_SHIFT 8u
-#define FK_DEMOD_GAIN_KI_MASK 0x00001F00u
-#define FK_DEMOD_GAINS(kp, ki)                                                                     \
-  ((((unsigned)(kp) << FK_DEMOD_GAIN_KP_SHIFT) & FK_DEMOD_GAIN_KP_MASK) |                          \
-   (((unsigned)(ki) << FK_DEMOD_GAIN_KI_SHIFT) & FK_DEMOD_GAIN_KI_MASK))
+/* loop gain registers, each gain mant / 2^shift */
+#define FK_DEMOD_KP_MANT_SHIFT 0u
+#define FK_DEMOD_KP_MANT_MASK 0x0000000Fu
+#define FK_DEMOD_KP_SHIFT_SHIFT 8u
+#define FK_DEMOD_KP_SHIFT_MASK 0x00001F00u
+#define FK_DEMOD_KI_MANT_SHIFT 16u
+#define FK_DEMOD_KI_MANT_MASK 0x000F0000u
+#define FK_DEMOD_KI_SHIFT_SHIFT 24u
+#define FK_DEMOD_KI_SHIFT_MASK 0x1F000000u
+#define FK_DEMOD_GAINS(kp_mant, kp_shift, ki_mant, ki_shift)                                       \
+  ((((unsigned)(kp_mant) << FK_DEMOD_KP_MANT_SHIFT) & FK_DEMOD_KP_MANT_MASK) |                     \
+   (((unsigned)(kp_shift) << FK_DEMOD_KP_SHIFT_SHIFT) & FK_DEMOD_KP_SHIFT_MASK) |                  \
+   (((unsigned)(ki_mant) << FK_DEMOD_KI_MANT_SHIFT) & FK_DEMOD_KI_MANT_MASK) |                     \
+   (((unsigned)(ki_shift) << FK_DEMOD_KI_SHIFT_SHIFT) & FK_DEMOD_KI_SHIFT_MASK))
+#define FK_DEMOD_TIMING_ACQ_RESET FK_DEMOD_GAINS(7u, 4u, 11u, 14u)
+#define FK_DEMOD_TIMING_TRK_RESET FK_DEMOD_GAINS(9u, 7u, 12u, 19u)
+#define FK_DEMOD_CARRIER_ACQ_RESET FK_DEMOD_GAINS(8u, 4u, 13u, 13u)
+#define FK_DEMOD_CARRIER_TRK_RESET FK_DEMOD_GAINS(8u, 6u, 10u, 16u)
 
 /* STATUS */
 #define FK_DEMOD_STATUS_STATE_SHIFT 0u
@@ -119,9 +122,11 @@
 
 /* burst values, loaded together when a burst enters PAYLOAD */
 #define FK_DEMOD_FREQ_EST_VALUE_MASK 0x0000FFFFu
-#define FK_DEMOD_AMPLITUDE_VALUE_MASK 0x0000FFFFu
-#define FK_DEMOD_NOISE_VAR_VALUE_MASK 0x00FFFFFFu
+#define FK_DEMOD_FREQ_EST_FRAC 22u
+#define FK_DEMOD_AMP_SUM_VALUE_MASK 0x00FFFFFFu
+#define FK_DEMOD_NOISE_SUM_SCALE_SHIFT 10u
 #define FK_DEMOD_GAIN_VALUE_MASK 0x0000FFFFu
+#define FK_DEMOD_GAIN_FRAC 20u
 #define FK_DEMOD_BURST_VALUES_RESET 0u
 
 #define FK_DEMOD_COUNTS_RESET 0u
