@@ -91,8 +91,8 @@ Ports
      - 1
      - Last beat of a burst.
 
-Every output is driven from a flop. No output depends combinationally on an
-input.
+No output depends combinationally on an input, so the block has no
+port-to-port path.
 
 Input stream
 ------------
@@ -297,7 +297,7 @@ unmapped address returns zero with PSLVERR.
      - DETECTS
      - RO
      - 0
-     - Detections, modulo 2^32.
+     - Detections.
    * - 0x064
      - FALSE_DETECTS
      - RO
@@ -336,10 +336,10 @@ turns its path off.
      - KI_SHIFT
      - Integral gain shift s.
 
-The mean amplitude and noise variance are A = S_A / K_a and
-sigma^2 = 1,024 NOISE_SUM / (63 K_a), which software computes when it needs
-them. Between bursts DETECTS equals FALSE_DETECTS + BURSTS, and during a burst
-it is one more.
+The four counters wrap modulo 2^32. Between bursts DETECTS equals
+FALSE_DETECTS + BURSTS, and during a burst it is one more. The mean amplitude
+and noise variance are A = S_A / K_a and sigma^2 = 1,024 NOISE_SUM / (63 K_a),
+which software computes when it needs them.
 
 Besides the general rules above, these writes are refused:
 
@@ -406,6 +406,10 @@ Where requests meet
        separate reads around that cycle can mix two bursts.
    * - A counter read in the cycle it increments
      - Returns the old value.
+   * - A register write in the cycle the state changes
+     - Takes effect as in any other cycle. A write that sets CTRL.ENABLE is
+       checked against the state before the change, so it is refused in the
+       cycle in which a burst ends in IDLE.
    * - A detection and the end of a burst
      - Cannot meet. The threshold is tested again only from the filtered
        sample after the burst's last chip, so DETECTS never counts in the
@@ -451,9 +455,9 @@ While a stand-in is waiting, the beats of any later burst overflow, so each
 frame seen by the decoder is closed before the next begins. A later burst
 that loses its symbol 0 this way emits nothing and is counted in OVERFLOWS.
 
-A gf64 frame decodes in about 2,100 cycles and a payload symbol arrives every
-128 cycles or more, so a decoder with its output taken never fills the
-buffer. Truncation needs the decoder's output to be held for a long time.
+A gf64 frame decodes in about 2,100 cycles and a payload symbol arrives about
+every 128 cycles, so a decoder with its output taken never fills the buffer.
+Truncation needs the decoder's output to be held for a long time.
 
 Errors and flow control
 -----------------------

@@ -53,11 +53,12 @@ Units
    * - Symbol correlator
      - ``fk_dm_corr``
      - Ping-pong chip buffers, PN cover generator, despreading, 64-point fast
-       Hadamard transform, early and late correlation of the winning row.
+       Hadamard transform, timing error sum of the winning row over the
+       half-chip samples.
    * - Decision and estimation
      - ``fk_dm_decide``
      - Argmax, CORDIC shared by three jobs, timing error, amplitude and noise
-       sums, signal test, sequential divider for G and the status values.
+       sums, signal test, sequential divider for the timing scale and G.
    * - Metric output
      - ``fk_dm_out``
      - Metric scaling, output buffer on a RAM wrapper, pending count,
@@ -279,11 +280,11 @@ Symbol schedule
 
 Every per-symbol job ends by c75, and the next symbol starts at c127 at the
 earliest. A chip lasts at least 1.998 samples at the clamped timing rate, and
-the timing loop's proportional step can move one strobe by up to half a
-sample, so a symbol is never shorter than 127.4 samples. The transform register is read until c69, the half-chip hold buffer
-and the cover chips until c22. No job of one symbol overlaps the same job of
-the next. The divider runs once a burst and has at least two marker
-repetitions before the first payload symbol needs G.
+the timing loop's proportional step can move one strobe by up to half a sample,
+so a symbol is never shorter than 127.4 samples. The transform register is read
+until c69, the half-chip hold buffer and the cover chips until c22. No job of
+one symbol overlaps the same job of the next. The divider runs once a burst and
+has at least two marker repetitions before the first payload symbol needs G.
 
 A burst ends at the strobe of a last chip (the interface chapter, Burst
 sequence), while that symbol is still to be processed. The detector's next
@@ -300,8 +301,8 @@ The CORDIC is iterative, 16 micro-rotations at one a cycle after a
 half-plane fold. In ACQUIRE it computes the angle and magnitude of S_(k*) and
 then the angle of c_(k*), from which the unit forms the carrier NCO's
 frequency word and initial phase. The sequential divider, one quotient bit a
-cycle, turns the magnitude of S_(k*) into the timing error scale in the same
-time. From PULL_IN on the CORDIC takes the phase error of every repetition and
+cycle, turns the magnitude of S_(k*) into the timing error scale while the
+CORDIC works on c_(k*). From PULL_IN on the CORDIC takes the phase error of every repetition and
 symbol. The jobs of ACQUIRE end before PULL_IN's first symbol exists, so the
 CORDIC's users never meet.
 
@@ -364,7 +365,7 @@ Control
      - Crossing. Configuration sampled, DETECTS counts.
      - ACQUIRE
    * - ACQUIRE
-     - First chip strobe (sample k* + 258)
+     - Strobe of the first chip, on time at sample k* + 258
      - PULL_IN
    * - PULL_IN
      - Chip 0 of repetition P
@@ -403,6 +404,109 @@ state. A write is checked against its field's range and, for the four
 repetition registers, against the sum rule computed from the register values
 with the written one in place. The counters use the decoder's split form,
 with a registered step and a 16-bit carry chain.
+
+Inter-unit signals
+------------------
+
+The top connects the units by these signals. Stage suffixes follow the sample
+pipeline and the symbol schedule, and signals without one are registers that
+change only between bursts or on an APB write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Type
+     - From, to
+     - Meaning
+   * - ``ctrl_all_restart``
+     - logic
+     - ctrl, front, detect, timing
+     - CTRL.ENABLE set from IDLE. Clears the delay lines and the sample
+       numbering.
+   * - ``front_all_sample_s5``
+     - ``dm_sample_t``
+     - front, detect and timing
+     - Filtered sample with its sample number.
+   * - ``ctrl_detect_search``, ``_resume_index``
+     - logic, ``sample_index_t``
+     - ctrl, detect
+     - Crossings count in SEARCH, for samples after the last strobe of the
+       burst before.
+   * - ``detect_ctrl_cross_s15``
+     - logic
+     - detect, ctrl
+     - Detection. The control samples the configuration and counts.
+   * - ``detect_all_peak_s15``
+     - ``dm_peak_t``
+     - detect, ctrl and decide
+     - End of the peak window: k*, S_(k*), c_(k*).
+   * - ``ctrl_timing_start``
+     - ``dm_timing_start_t``
+     - ctrl, timing
+     - On-time sample of the first PULL_IN chip.
+   * - ``ctrl_timing_ending``
+     - logic
+     - ctrl, timing
+     - The next strobe of a chip 63 is the burst's last.
+   * - ``decide_all_acquire``
+     - ``dm_acquire_t``
+     - decide, carrier and ctrl
+     - Frequency estimate, NCO frequency word, initial phase and timing
+       scale, once a burst.
+   * - ``timing_all_chip_s10``
+     - ``dm_chip_t``
+     - timing, carrier and ctrl
+     - Chip strobe with its chip index and sample number.
+   * - ``carrier_corr_chip_s14``
+     - ``dm_chip_t``
+     - carrier, corr
+     - Derotated chip.
+   * - ``ctrl_corr_symbol``
+     - ``dm_symbol_info_t``
+     - ctrl, corr
+     - What the next symbol is, latched at its c0.
+   * - ``corr_all_symbol_c7``, ``corr_all_rows_c7``
+     - ``dm_symbol_t``, ``rows_t``
+     - corr, decide and out
+     - The symbol's information and its 64 correlations, held until the
+       next c0.
+   * - ``decide_corr_winner_c15``
+     - ``dm_winner_t``
+     - decide, corr
+     - Winning row, 0 outside PAYLOAD.
+   * - ``corr_decide_timing_sum_c23``
+     - ``dm_timing_sum_t``
+     - corr, decide
+     - Signed half-chip sum of the winning row.
+   * - ``decide_timing_error_c26``
+     - ``dm_loop_error_t``
+     - decide, timing
+     - Timing error of the symbol, with the gain set to use.
+   * - ``decide_carrier_error_c33``
+     - ``dm_loop_error_t``
+     - decide, carrier
+     - Phase error of the symbol, with the gain set to use.
+   * - ``ctrl_all_config``
+     - ``dm_burst_cfg_t``
+     - ctrl, all
+     - Configuration sampled at detection.
+   * - ``decide_ctrl_marker_c8``
+     - ``dm_marker_t``
+     - decide, ctrl
+     - Sign of Re c(0) in MARKER.
+   * - ``decide_ctrl_estimate``
+     - ``dm_estimate_t``
+     - decide, ctrl
+     - Signal test result, S_A, S_v and G after ESTIMATE.
+   * - ``decide_out_gain``
+     - ``logic [GAIN_W-1:0]``
+     - decide, out
+     - G of the current burst.
+   * - ``out_ctrl_overflow``
+     - logic
+     - out, ctrl
+     - A burst lost its first beat to a full buffer. OVERFLOWS counts.
 
 Memories
 --------
