@@ -317,8 +317,10 @@ package fk_dm_pkg;
     timing_sum_iq_t sum;
   } dm_timing_sum_t;
 
+  // error of one symbol, tracking gains in PAYLOAD
   typedef struct packed {
     logic valid;
+    logic tracking;
     logic signed [LOOP_ERROR_W-1:0] value;
   } dm_loop_error_t;
 
