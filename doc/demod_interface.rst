@@ -442,11 +442,12 @@ When symbol a of a burst overflows, the burst is truncated:
   demodulates them and stays in PAYLOAD for all N symbols, so the payload is
   never taken for a preamble.
 * If a > 0, a stand-in beat is written in place of symbol a as soon as fewer
-  than 16 beats are pending. Every metric of the stand-in is 20 and its
-  ``tlast`` is high. The decoder then sees a frame of a + 1 beats, with an
-  early ``tlast`` when a < N - 1, and reports ERR_LEN. When a = N - 1 the frame
-  keeps its length and the last symbol arrives as an erasure, all metrics 20,
-  which the decoder decodes like any other frame.
+  than 16 beats are pending. Every metric of the stand-in is 20, its ``tlast``
+  is high and its ``tuser`` is the burst's code slot. The decoder then sees a
+  frame of a + 1 beats, with an early ``tlast`` when a < N - 1, and reports
+  ERR_LEN. When a = N - 1 the frame keeps its length and the last symbol
+  arrives as an erasure, all metrics 20, which the decoder decodes like any
+  other frame.
 * If a = 0, nothing of the burst reaches ``m_axis``, so the decoder sees no
   frame for it.
 * OVERFLOWS counts the burst once, in the cycle symbol a overflows.

@@ -139,7 +139,7 @@ sample entering and the one 128 samples older.
 
 The algorithm's sum S_k = S_(k - 128) + d_k - d_(k - 128 K_det) needs the
 product that leaves the sum, which is made again from stored correlations
-rather than stored itself: a product takes 40 bits and a correlation 24. Two
+rather than stored itself: a product takes 42 bits and a correlation 24. Two
 memories serve it.
 
 * The correlation ring holds cq for the last 2,048 samples, addressed by the
@@ -163,8 +163,8 @@ enabled from sample 128 (K_det + 1).
 
 The first crossing in SEARCH is the detection. It opens a peak window of 128
 samples, the crossing sample included, which keeps the first sample of the
-largest power |S|^2. At the last sample of the window the detector issues
-``detect_ctrl_event_s15`` with the peak's sample number k*, S_(k*) and the
+largest power S_re^2 + S_im^2. At the last sample of the window the detector
+issues ``detect_all_peak_s15`` with the peak's sample number k*, S_(k*) and the
 unrounded c_(k*). The detector keeps running through every burst, and the
 control only listens to it in SEARCH and ACQUIRE.
 
@@ -208,7 +208,8 @@ Sylvester Hadamard transform: one stage of 32 complex butterflies, whose
 outputs x(2i) + x(2i + 1) go to position i and x(2i) - x(2i + 1) to position
 i + 32, is applied six times in c1 to c6, and the register then holds c(a) in
 natural row order from c7. The arithmetic is exact, so the result equals the
-algorithm's transform bit for bit. Each stage adds one bit, from 11 to 17.
+algorithm's transform bit for bit. The despread chips take 12 bits, because
+-1,024 times -1 is +1,024, and each stage adds one bit, up to 18.
 
 The cover generator steps its LFSR once a cycle and fills the next symbol's
 64 cover chips in c23 to c86. It is seeded after the marker's second
@@ -297,14 +298,14 @@ symbol's beat is written.
 Decision and estimation
 -----------------------
 
-The CORDIC is iterative, 16 micro-rotations at one a cycle after a
-half-plane fold. In ACQUIRE it computes the angle and magnitude of S_(k*) and
-then the angle of c_(k*), from which the unit forms the carrier NCO's
-frequency word and initial phase. The sequential divider, one quotient bit a
-cycle, turns the magnitude of S_(k*) into the timing error scale while the
-CORDIC works on c_(k*). From PULL_IN on the CORDIC takes the phase error of every repetition and
-symbol. The jobs of ACQUIRE end before PULL_IN's first symbol exists, so the
-CORDIC's users never meet.
+The CORDIC is iterative, 16 micro-rotations at one a cycle after a half-plane
+fold. In ACQUIRE it computes the angle and magnitude of S_(k*) and then the
+angle of c_(k*), from which the unit forms the carrier NCO's frequency word and
+initial phase. The sequential divider, one quotient bit a cycle, turns the
+magnitude of S_(k*) into the timing error scale while the CORDIC works on
+c_(k*). From PULL_IN on the CORDIC takes the phase error of every repetition
+and symbol. The jobs of ACQUIRE end before PULL_IN's first symbol exists, so
+the CORDIC's users never meet.
 
 In ESTIMATE the unit sums S_A and S_v over the K_a repetitions with one
 multiplier. After the last ESTIMATE repetition it makes the signal test
@@ -320,7 +321,7 @@ Metric output
 -------------
 
 In PAYLOAD the output unit scales eight rows a cycle, mu(a) = clamp(round(G
-Re c(a)) + 20, 0, 63), with eight 16 x 17 multipliers, and fills the 384-bit
+Re c(a)) + 20, 0, 63), with eight 16 x 18 multipliers, and fills the 384-bit
 beat register by c16.
 
 The output buffer is one ``fk_ram_1r1w`` of 256 words of 32 bits, split into
@@ -542,8 +543,8 @@ Smaller arrays are flops.
      - 5,632 in four arrays of 1,408
      - flops, read 64 at once
    * - Transform register
-     - 64 x 34
-     - 2,176
+     - 64 x 36
+     - 2,304
      - flops
    * - Output buffer
      - 256 x 32, 16 slots
