@@ -360,13 +360,14 @@ bit. THRESH and the gain fields take any value. A low threshold makes the
 detector fire on noise, which the signal test then rejects.
 
 Setting CTRL.ENABLE restarts the block's signal processing from a clean
-state: the matched filter, the detector and its sums forget every sample
-accepted up to and including the cycle of the write, and sample numbering
-restarts (see Input stream). No filtered sample comes out for the first 7
-samples, and the detector takes no detection before filtered sample
-128 (K_det + 1). Writing 1 while ENABLE is set changes nothing. Clearing ENABLE
-in SEARCH returns the block to IDLE at once, and a burst that was already
-detected runs to its end.
+state. The matched filter and the detector forget every sample accepted up to
+and including the cycle of the write, sample numbering restarts (see Input
+stream), and the detector takes K_det from DET_REPS, which then stays fixed
+until ENABLE is cleared. No filtered sample comes out for the first 7 samples,
+and the detector takes no detection before filtered sample 128 (K_det + 1).
+Writing 1 while ENABLE is set changes nothing. Clearing ENABLE in SEARCH
+returns the block to IDLE at once, and a burst that was already detected runs
+to its end.
 
 Where requests meet
 -------------------
