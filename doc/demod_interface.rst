@@ -3,7 +3,7 @@ Burst demodulator interface
 
 The burst demodulator ``fk_demod`` takes complex baseband samples on an
 AXI4-Stream slave, finds each burst by its preamble and delivers the gf64
-decoder's input stream on an AXI4-Stream master: one beat of 64 symbol metrics
+decoder's input stream on an AXI4-Stream master, one beat of 64 symbol metrics
 for every payload symbol, with ``tlast`` on the burst's last symbol. Its
 ``m_axis`` port connects directly to the ``s_axis`` port of ``fk_nbldpc`` built
 for gf64. An APB4 slave holds the burst parameters, status and counters. The
@@ -168,7 +168,7 @@ PULL_REPS, AMP_REPS and the four gain registers, which the burst uses to its
 end, and DETECTS counts. The correlator's repetitions are numbered from 0,
 the first PULL_IN repetition. A burst whose signal test fails, or whose
 marker has not been found by the end of repetition R + 1, is a false
-detection: nothing is emitted, FALSE_DETECTS counts it, and the block leaves
+detection. Nothing is emitted, FALSE_DETECTS counts it, and the block leaves
 the burst at the last chip of the repetition after the one that decided it.
 A burst that finds its marker enters PAYLOAD, where the burst status
 registers are loaded, and leaves at the last chip of symbol N - 1, when

@@ -139,7 +139,8 @@ sample entering and the one 128 samples older.
 
 The algorithm's sum S_k = S_(k - 128) + d_k - d_(k - 128 K_det) needs the
 product that leaves the sum, which is made again from stored correlations
-rather than stored itself: a product takes 42 bits and a correlation 24. Two
+rather than stored itself, because a product takes 42 bits and a correlation
+only 24. Two
 memories serve it.
 
 * The correlation ring holds cq for the last 2,048 samples, addressed by the
@@ -204,7 +205,7 @@ Each chip stream has a fill buffer and a hold buffer of 64 chips, swapped at
 c0. In cycle c0 the on-time chips are multiplied by the despreading signs,
 the preamble p or the 64 cover chips of this symbol, and loaded into the
 transform register. The transform is the constant-geometry form of the
-Sylvester Hadamard transform: one stage of 32 complex butterflies, whose
+Sylvester Hadamard transform. One stage of 32 complex butterflies, whose
 outputs x(2i) + x(2i + 1) go to position i and x(2i) - x(2i + 1) to position
 i + 32, is applied six times in c1 to c6, and the register then holds c(a) in
 natural row order from c7. The arithmetic is exact, so the result equals the
@@ -218,11 +219,11 @@ payload symbol's cover before its c0. Because despreading is applied to the
 buffered symbol, the choice between p and the cover is made at c0 and needs
 no guess about the marker.
 
-The timing error uses the half-chip hold buffer and the winner's row: the sum
-over chips k = 0 to 62 of (w_k - w_(k + 1)) times half-chip sample k, where
-w_k is the row's Hadamard entry, the parity of the bitwise AND of row and
-chip index, times the despreading sign. Eight chips a cycle are summed in
-c15 to c22.
+The timing error sum is formed from the half-chip hold buffer and the winner's
+row. It is the sum over chips k = 0 to 62 of (w_k - w_(k + 1)) times half-chip
+sample k, where w_k is the row's Hadamard entry, the parity of the bitwise AND
+of row and chip index, times the despreading sign. Eight chips a cycle are
+summed in c15 to c22.
 
 Symbol schedule
 ---------------
@@ -245,8 +246,9 @@ Symbol schedule
      - Re c(0) into S_A in ESTIMATE, its sign to the control in MARKER.
      - decide
    * - c7 to c14
-     - Eight rows a cycle: argmax by an eight-way compare and a running
-       maximum (PAYLOAD only, row 0 otherwise), metric products (PAYLOAD).
+     - Argmax over eight rows a cycle by an eight-way compare and a running
+       maximum (PAYLOAD only, row 0 otherwise), and metric products
+       (PAYLOAD).
      - decide, out
    * - c8 to c15
      - Metric rounding, offset and clamp into the beat register.
@@ -340,12 +342,13 @@ meets the reader on one address, which the two-port macro could not resolve.
 A beat takes 12 cycles to drain while a new beat comes every 127 cycles or
 more.
 
-The truncation state has two bits: the burst has written a beat, and a
-stand-in is owed. The first overflow of a burst sets the stand-in flag if the
-burst has written a beat, and tells the control to count OVERFLOWS. While the
-flag is set, every symbol write of any burst is refused, and the stand-in, 12
-words of metrics 20 with ``tlast`` set, is written in the first cycle in which
-the count is below 16 and the writer is idle. Writing it clears the flag.
+The truncation state has two bits, one set once the burst has written a beat
+and one set while a stand-in is owed. The first overflow of a burst sets the
+stand-in flag if the burst has written a beat, and tells the control to count
+OVERFLOWS. While the flag is set, every symbol write of any burst is refused,
+and the stand-in, 12 words of metrics 20 with ``tlast`` set, is written in the
+first cycle in which the count is below 16 and the writer is idle. Writing it
+clears the flag.
 
 Control
 -------
@@ -390,16 +393,15 @@ Control
 The return goes to IDLE when CTRL.ENABLE is clear. Every transition after
 ACQUIRE is tied to a chip strobe or to the processing of a repetition, which
 the strobes drive, so the state follows the waveform and never a count of
-clocks. The decisions that end a burst are ready long before the end: the
-marker sign at c8 and the signal test at c75 of a repetition, while the end
-they cause comes at the last chip of the next repetition. On leaving a burst
-the control passes the last strobe's sample number to the detector, which
-tests crossings from the next sample. The timing unit produces no strobe
-after the burst's last chip. The repetition after the second negative marker
-repetition is payload symbol 0, whose c0 comes after the transition to
-PAYLOAD.
+clocks. The decisions that end a burst are ready long before the end. The
+marker sign is known at c8 and the signal test at c75 of a repetition, while
+the end they cause comes at the last chip of the next repetition. On leaving a
+burst the control passes the last strobe's sample number to the detector, which
+tests crossings from the next sample. The timing unit produces no strobe after
+the burst's last chip. The repetition after the second negative marker
+repetition is payload symbol 0, whose c0 comes after the transition to PAYLOAD.
 
-The APB slave follows the decoder's register block: the address is decoded in
+The APB slave follows the decoder's register block. The address is decoded in
 the setup phase and registered, and the access phase completes with no wait
 state. A write is checked against its field's range and, for the four
 repetition registers, against the sum rule computed from the register values
@@ -441,7 +443,7 @@ change only between bursts or on an APB write.
    * - ``detect_all_peak_s15``
      - ``dm_peak_t``
      - detect, ctrl and decide
-     - End of the peak window: k*, S_(k*), c_(k*).
+     - End of the peak window, with k*, S_(k*) and c_(k*).
    * - ``ctrl_timing_start``
      - ``dm_timing_start_t``
      - ctrl, timing
@@ -578,7 +580,7 @@ the beat on ``m_axis`` is the sum of these depths:
      - 16
    * - Beat write to the RAM, 12 words
      - 12
-   * - Reader: 12 word reads, registered RAM output
+   * - Reader, 12 word reads with a registered RAM output
      - 13
    * - Assembly register to the output register, which drives ``m_axis``
      - 1
