@@ -140,8 +140,7 @@ sample entering and the one 128 samples older.
 The algorithm's sum S_k = S_(k - 128) + d_k - d_(k - 128 K_det) needs the
 product that leaves the sum, which is made again from stored correlations
 rather than stored itself, because a product takes 42 bits and a correlation
-only 24. Two
-memories serve it.
+only 24. Two memories serve it.
 
 * The correlation ring holds cq for the last 2,048 samples, addressed by the
   sample number modulo 2,048. Sample k reads cq_(k - 128 K_det) in cycle 7
@@ -221,8 +220,9 @@ no guess about the marker.
 
 The timing error sum is formed from the half-chip hold buffer and the winner's
 row. It is the sum over chips k = 0 to 62 of (w_k - w_(k + 1)) times half-chip
-sample k, where w_k is the row's Hadamard entry, the parity of the bitwise AND
-of row and chip index, times the despreading sign. Eight chips a cycle are
+sample k, where w_k is the row's Hadamard entry times the despreading sign.
+The Hadamard entry is -1 where the bitwise AND of row and chip index has odd
+parity. Eight chips a cycle are
 summed in c15 to c22.
 
 Symbol schedule
