@@ -243,27 +243,27 @@ unmapped address returns zero with PSLVERR.
    * - 0x020
      - THRESH
      - RW
-     - 900
+     - 2,800
      - Detection threshold in bits 15:0, in units of 2^-16.
    * - 0x024
      - TIMING_ACQ
      - RW
-     - 0x0E0B0407
+     - 0x110A0407
      - Timing loop gains in PULL_IN, ESTIMATE and MARKER (see below).
    * - 0x028
      - TIMING_TRK
      - RW
-     - 0x130C0709
+     - 0x110C0709
      - Timing loop gains in PAYLOAD.
    * - 0x02C
      - CARRIER_ACQ
      - RW
-     - 0x0D0D0408
+     - 0x0E0D0405
      - Carrier loop gains in PULL_IN, ESTIMATE and MARKER.
    * - 0x030
      - CARRIER_TRK
      - RW
-     - 0x100A0608
+     - 0x110A070D
      - Carrier loop gains in PAYLOAD.
    * - 0x040
      - STATUS
@@ -277,11 +277,11 @@ unmapped address returns zero with PSLVERR.
      - Frequency estimate of the last burst that entered PAYLOAD, in bits
        15:0, two's complement, in units of 2^-22 cycles a chip.
    * - 0x048
-     - AMP_SUM
+     - AMPLITUDE
      - RO
      - 0
-     - S_A of that burst, the sum of Re c(0) over its K_a repetitions, in bits
-       23:0, two's complement.
+     - A_q of that burst, the magnitude of the sum of c(0) over its K_a
+       repetitions, in bits 21:0.
    * - 0x04C
      - NOISE_SUM
      - RO
@@ -338,8 +338,9 @@ turns its path off.
 
 The four counters wrap modulo 2^32. Between bursts DETECTS equals
 FALSE_DETECTS + BURSTS, and during a burst it is one more. The mean amplitude
-and noise variance are A = S_A / K_a and sigma^2 = 1,024 NOISE_SUM / (63 K_a),
-which software computes when it needs them.
+and noise variance are A = AMPLITUDE / K_a and
+sigma^2 = 1,024 NOISE_SUM / (63 K_a), which software computes when it needs
+them.
 
 Besides the general rules above, these writes are refused:
 
@@ -401,8 +402,8 @@ Where requests meet
        new one. The order is free for the samples in between.
    * - A read of STATUS in the cycle the state changes
      - Returns the old state.
-   * - A read of FREQ_EST, AMP_SUM, NOISE_SUM or GAIN in the cycle they are
-       loaded
+   * - A read of FREQ_EST, AMPLITUDE, NOISE_SUM or GAIN in the cycle they
+       are loaded
      - Returns the old value. The four are loaded in the same cycle, but
        separate reads around that cycle can mix two bursts.
    * - A counter read in the cycle it increments

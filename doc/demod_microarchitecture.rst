@@ -94,18 +94,18 @@ symbol's processing starts.
      -
    * - 5
      - Filtered sample (``front_all_sample_s5``). Correlator delay line
-       shifted, energy sums updated.
+       shifted, ``|y|^2`` formed.
      - Interpolator window shifted. Strobe decision.
    * - 6, 7
      - Correlator adder tree, c_k registered at the end of 7. Phase memory and
-       correlation ring read in 7.
+       ring read in 7.
      - Farrow coefficients, first Horner step.
    * - 8
-     - c_k rounded to cq_k.
+     - c_k rounded to cq_k. Energy sum E_k updated.
      - Horner steps.
    * - 9, 10
-     - Products d_k and the leaving product, rounded. Correlation ring
-       written with cq_k at the end of 9.
+     - Products d_k and the leaving product, rounded. Ring written with
+       cq_k and ``|y_k|^2`` at the end of 9.
      - Rounding. Chip strobe valid in 10 (``timing_carrier_chip_s10``).
        Carrier phase to table address.
    * - 11
@@ -131,24 +131,25 @@ samples only fill the filter, and the eighth gives filtered sample 0.
 Preamble detector
 -----------------
 
-The correlator delay line holds the last 129 filtered samples. The 64 taps two
+The correlator delay line holds the last 127 filtered samples. The 64 taps two
 samples apart are summed with the signs of p by two adder trees, one for I and
 one for Q, in cycles 6 and 7, and the result is rounded to 12 bits (cq). The
-window energy has one running sum for each sample parity, updated from the
-sample entering and the one 128 samples older.
+energy has one running sum for each sample parity, updated from ``|y|^2`` of
+the sample entering and of the one 128 K_det samples older, which the ring
+returns.
 
 The algorithm's sum S_k = S_(k - 128) + d_k - d_(k - 128 K_det) needs the
 product that leaves the sum, which is made again from stored correlations
 rather than stored itself, because a product takes 42 bits and a correlation
 only 24. Two memories serve it.
 
-* The correlation ring holds cq for the last 2,048 samples, addressed by the
-  sample number modulo 2,048. Sample k reads cq_(k - 128 K_det) in cycle 7
-  and writes cq_k in cycle 9. K_det is at most 15, so the two addresses of
-  one sample differ, and the read of a later sample never meets a write of
-  its address.
+* The ring holds cq and ``|y|^2`` for the last 2,048 samples, addressed by the
+  sample number modulo 2,048. Sample k reads the word of sample
+  k - 128 K_det in cycle 7 and writes its own in cycle 9. K_det is at most
+  15, so the two addresses of one sample differ, and the read of a later
+  sample never meets a write of its address.
 * The phase memory holds, for each of the 128 phases k mod 128, the last cq,
-  the ring value read one repetition earlier, which is
+  the cq read from the ring one repetition earlier, which is
   cq_(k - 128 (K_det + 1)) when read back, and S. It is read in cycle 7 and
   written in cycle 12. The next read of the same phase is at least 128 cycles
   later.
@@ -243,7 +244,8 @@ Symbol schedule
      - Six butterfly stages.
      - corr
    * - c7
-     - Re c(0) into S_A in ESTIMATE, its sign to the control in MARKER.
+     - c(0) into Z in ESTIMATE, the sign of Re c(0) to the control in
+       MARKER.
      - decide
    * - c7 to c14
      - Argmax over eight rows a cycle by an eight-way compare and a running
@@ -274,10 +276,14 @@ Symbol schedule
    * - c26 to c40
      - Loop filters of both loops, held for symbol s + 2.
      - timing, carrier
+   * - c33 to c52
+     - CORDIC on Z and the amplitude A_q, after the last ESTIMATE
+       repetition.
+     - decide
    * - c70 to c75
      - Signal test after the last ESTIMATE repetition.
      - decide
-   * - c76 to about c120
+   * - c76 to about c105
      - G by the divider after a passing test.
      - decide
 
@@ -301,19 +307,27 @@ Decision and estimation
 -----------------------
 
 The CORDIC is iterative, 16 micro-rotations at one a cycle after a half-plane
-fold. In ACQUIRE it computes the angle and magnitude of S_(k*) and then the
-angle of c_(k*), from which the unit forms the carrier NCO's frequency word and
-initial phase. The sequential divider, one quotient bit a cycle, turns the
-magnitude of S_(k*) into the timing error scale while the CORDIC works on
-c_(k*). From PULL_IN on the CORDIC takes the phase error of every repetition
-and symbol. The jobs of ACQUIRE end before PULL_IN's first symbol exists, so
-the CORDIC's users never meet.
+fold, which is kept for the full circle or dropped for the folded angle. It
+has four jobs, taken in a fixed order so that none waits:
 
-In ESTIMATE the unit sums S_A and S_v over the K_a repetitions with one
-multiplier. After the last ESTIMATE repetition it makes the signal test
-without a divide, S_A > 0 and 1,008 S_A^2 >= 49 K_a S_v, in c70 to c75. A
-passing burst starts the divider on the two quotients of G, whose smaller one
-is kept and saturated to 16 bits.
+* In ACQUIRE the angle and magnitude of S_(k*), then the angle of c_(k*),
+  from which the unit forms the carrier NCO's frequency word and initial
+  phase. The sequential divider, one quotient bit a cycle, turns the magnitude
+  of S_(k*) into the timing scale while the CORDIC works on c_(k*).
+* From PULL_IN on, the phase error of every repetition and symbol in c15 to
+  c32, the full angle in PULL_IN and ESTIMATE and the folded one later.
+* After the last ESTIMATE repetition, the magnitude of Z, the complex sum of
+  c(0) over ESTIMATE, in c33 to c50, once its phase error is done.
+
+The jobs of ACQUIRE end before PULL_IN's first symbol exists, and the job on
+Z ends long before the next repetition's c15.
+
+In ESTIMATE the unit sums Z and S_v over the K_a repetitions, S_v with one
+multiplier. After the last ESTIMATE repetition it makes the signal test without
+a divide, Z nonzero and 1,008 ``|Z|^2`` >= 64 K_a S_v, in c70 to c75. For a
+passing burst it compares 63 A_q^2 with 43 K_a S_v to choose the smaller
+quotient of G and has the divider form that one alone, so G needs one division
+of about 25 cycles.
 
 The timing error is the real part of the winner's c(a) times the conjugate
 of the half-chip sum, multiplied by the scale from ACQUIRE and shifted. The
@@ -437,7 +451,7 @@ change only between bursts or on an APB write.
      - Crossings count in SEARCH, for samples after the last strobe of the
        burst before.
    * - ``detect_ctrl_cross_s15``
-     - logic
+     - ``dm_cross_t``
      - detect, ctrl
      - Detection. The control samples the configuration and counts.
    * - ``detect_all_peak_s15``
@@ -501,7 +515,7 @@ change only between bursts or on an APB write.
    * - ``decide_ctrl_estimate``
      - ``dm_estimate_t``
      - decide, ctrl
-     - Signal test result, S_A, S_v and G after ESTIMATE.
+     - Signal test result, A_q, S_v and G after ESTIMATE.
    * - ``decide_out_gain``
      - ``logic [GAIN_W-1:0]``
      - decide, out
@@ -510,6 +524,35 @@ change only between bursts or on an APB write.
      - logic
      - out, ctrl
      - A burst lost its first beat to a full buffer. OVERFLOWS counts.
+
+Observation points
+------------------
+
+The testbench compares the values of the algorithm chapter's records at these
+signals, which monitors bind to in ``fk_demod``. Each is valid in the cycle its
+suffix gives, and the monitor aligns them by sample number or symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Signals
+   * - Every filtered sample
+     - y in ``front_all_sample_s5``, C in ``detect_corr_s8``, Dq in
+       ``detect_diff_s11``, E in ``detect_energy_s9``, S in
+       ``detect_sum_s12``, the crossing in ``detect_ctrl_cross_s15``
+   * - Every repetition and symbol
+     - the symbol information and c(a) in ``corr_all_symbol_c7`` and
+       ``corr_all_rows_c7``, w in ``decide_corr_winner_c15``, e_p in
+       ``decide_carrier_error_c33``, X in ``decide_timing_product_c25``,
+       e_t in ``decide_timing_error_c26``, the metrics in ``out_beat_c16``,
+       and the NCO words for chip 0 in ``timing_nco_s10`` and
+       ``carrier_nco_s10`` at the strobe of chip 0
+   * - Every detection
+     - n_0 in ``detect_ctrl_cross_s15``, n* in ``detect_all_peak_s15``, theta,
+       M_S, F, phase_0 and U in ``decide_all_acquire``, Z, A_q, S_v, G_q and
+       the signal test in ``decide_ctrl_estimate``, the marker repetition and
+       the end of the burst in ``ctrl_burst_end``
 
 Memories
 --------
@@ -529,13 +572,13 @@ Smaller arrays are flops.
      - 360
      - flops
    * - Correlator delay line
-     - 129 x 20, every tap read on every sample
-     - 2,580
+     - 127 x 20, every tap read on every sample
+     - 2,540
      - flops
-   * - Correlation ring
-     - 2,048 x 24
-     - 49,152
-     - ``fk_ram_1r1w``, eight 2P 256x32 macros
+   * - Ring
+     - 2,048 x (cq 24, ``|y|^2`` 20)
+     - 90,112
+     - ``fk_ram_1r1w``, sixteen 2P 256x32 macros
    * - Phase memory
      - 128 x (cq 24, old ring value 24, S 48)
      - 12,288
@@ -607,9 +650,9 @@ The figures are estimates from the unit contents, not from a synthesis run.
      - 0.5 k
      -
    * - Detector
-     - 30 k
+     - 32 k
      - 3.5 k
-     - 11
+     - 19
    * - Timing
      - 8 k
      - 0.5 k
@@ -637,11 +680,13 @@ The figures are estimates from the unit contents, not from a synthesis run.
    * - Total
      - about 100 k
      - about 16 k
-     - 12
+     - 20
 
 At the density of the decoder's gf32 synthesis (``make synth``, 34.0 mm^2 for
 2.08 M cells, about 16 um^2 a cell), the logic takes about 1.6 mm^2 and the
-twelve 2P 256x32 macros 1.16 mm^2, so the block needs about 3 mm^2 before
-halos. The correlation ring is the largest single item. Its eight macros are
-set by the 2,048 words that K_det up to 15 needs, and each macro holds only
-24 of its 32 bits.
+twenty 2P 256x32 macros 1.93 mm^2, so the block needs about 3.5 mm^2 before
+halos. The ring is the largest single item. Its sixteen macros are set by the
+2,048 words that K_det up to 15 needs and by its 44-bit word, of which the
+second column of macros holds only 12 bits. The RAM wrapper tiles every
+two-port array with the 256x32 macro. Tiled with the 1024x32 macro the ring
+would take four macros and about 0.5 mm^2 less.

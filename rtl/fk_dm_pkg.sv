@@ -32,7 +32,8 @@ package fk_dm_pkg;
   localparam int unsigned DET_REPS_MAX = 15;
   localparam int unsigned SUM_W = 24;
   localparam int unsigned POWER_W = 2 * SUM_W;
-  localparam int unsigned ENERGY_W = 26;
+  localparam int unsigned ENERGY_W = 30;
+  localparam int unsigned SQUARE_W = 2 * FILT_W;
   localparam int unsigned RING_DEPTH = 2048;
   localparam int unsigned RING_ADDR_W = $clog2(RING_DEPTH);
   localparam int unsigned CHIP_W = 11;
@@ -71,7 +72,11 @@ package fk_dm_pkg;
   localparam int unsigned GAIN_KI_SHIFT_LSB = 24;
   localparam int unsigned STATE_W = 3;
   localparam int unsigned FREQ_EST_W = ANGLE_W;
-  localparam int unsigned AMP_SUM_W = 24;
+  localparam int unsigned AMPLITUDE_W = 22;
+  localparam int unsigned Z_SUM_W = ROW_VALUE_W + REPS_W;
+  localparam int unsigned NOISE_W = 42;
+  localparam int unsigned MAGNITUDE_W = 28;
+  localparam int unsigned CORDIC_GAIN_INVERSE = 39797;
   localparam int unsigned NOISE_SUM_SHIFT = 10;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned GAIN_FRAC = 20;
@@ -83,11 +88,11 @@ package fk_dm_pkg;
   localparam int unsigned DET_REPS_DEFAULT = 8;
   localparam int unsigned PULL_REPS_DEFAULT = 6;
   localparam int unsigned AMP_REPS_DEFAULT = 8;
-  localparam int unsigned THRESH_DEFAULT = 900;
-  localparam logic [APB_DATA_W-1:0] TIMING_ACQ_DEFAULT = 32'h0E0B_0407;
-  localparam logic [APB_DATA_W-1:0] TIMING_TRK_DEFAULT = 32'h130C_0709;
-  localparam logic [APB_DATA_W-1:0] CARRIER_ACQ_DEFAULT = 32'h0D0D_0408;
-  localparam logic [APB_DATA_W-1:0] CARRIER_TRK_DEFAULT = 32'h100A_0608;
+  localparam int unsigned THRESH_DEFAULT = 2800;
+  localparam logic [APB_DATA_W-1:0] TIMING_ACQ_DEFAULT = 32'h110A_0407;
+  localparam logic [APB_DATA_W-1:0] TIMING_TRK_DEFAULT = 32'h110C_0709;
+  localparam logic [APB_DATA_W-1:0] CARRIER_ACQ_DEFAULT = 32'h0E0D_0405;
+  localparam logic [APB_DATA_W-1:0] CARRIER_TRK_DEFAULT = 32'h110A_070D;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h464B_0240;
 
   // waveform constants of the algorithm chapter
@@ -98,8 +103,29 @@ package fk_dm_pkg;
   };
   localparam int unsigned COVER_LEN = 17;
   localparam int unsigned COVER_TAP = 14;
-  localparam int unsigned SIGNAL_S2_X16 = 49;
+  localparam int unsigned SIGNAL_S2_X16 = 64;
   localparam int unsigned GAIN_CAP = 43;
+
+  // CORDIC angles atan(2^-i) in 2^-20 cycle
+  localparam int unsigned CORDIC_ANGLE_W = 20;
+  localparam logic [CORDIC_STEPS-1:0][CORDIC_ANGLE_W-1:0] CORDIC_ANGLES = {
+    20'd5,
+    20'd10,
+    20'd20,
+    20'd41,
+    20'd81,
+    20'd163,
+    20'd326,
+    20'd652,
+    20'd1304,
+    20'd2607,
+    20'd5213,
+    20'd10417,
+    20'd20753,
+    20'd40884,
+    20'd77376,
+    20'd131072
+  };
 
   // register byte addresses
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
@@ -117,7 +143,7 @@ package fk_dm_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_CARRIER_TRK = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_FREQ_EST = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_AMP_SUM = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AMPLITUDE = 12'h048;
   localparam logic [APB_ADDR_W-1:0] ADDR_NOISE_SUM = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_GAIN = 12'h050;
   localparam logic [APB_ADDR_W-1:0] ADDR_DETECTS = 12'h060;
@@ -217,6 +243,12 @@ package fk_dm_pkg;
   typedef row_iq_t [ROWS-1:0] rows_t;
   typedef chip_iq_t [CHIPS-1:0] chip_block_t;
 
+  // ring word, one per filtered sample
+  typedef struct packed {
+    cq_iq_t cq;
+    logic [SQUARE_W-1:0] square;
+  } ring_word_t;
+
   // phase memory word
   typedef struct packed {
     cq_iq_t  last;
@@ -272,6 +304,12 @@ package fk_dm_pkg;
     sample_index_t index;
     filt_iq_t value;
   } dm_sample_t;
+
+  // detector to control, a crossing in SEARCH
+  typedef struct packed {
+    logic valid;
+    sample_index_t index;
+  } dm_cross_t;
 
   // detector to control, at the end of a peak window
   typedef struct packed {
@@ -331,6 +369,7 @@ package fk_dm_pkg;
   typedef struct packed {
     logic valid;
     logic signed [FREQ_EST_W-1:0] freq_est;
+    logic [MAGNITUDE_W-1:0] sum_magnitude;
     logic signed [CARRIER_FREQ_W-1:0] freq;
     logic [CARRIER_PHASE_W-1:0] phase;
     logic [TIMING_SCALE_W-1:0] timing_scale;
@@ -340,10 +379,26 @@ package fk_dm_pkg;
   typedef struct packed {
     logic valid;
     logic pass;
-    logic signed [AMP_SUM_W-1:0] amp_sum;
-    logic [COUNT_W-1:0] noise_sum;
+    logic signed [Z_SUM_W-1:0] z_i;
+    logic signed [Z_SUM_W-1:0] z_q;
+    logic [AMPLITUDE_W-1:0] amplitude;
+    logic [NOISE_W-1:0] noise_sum;
     logic [GAIN_W-1:0] gain;
   } dm_estimate_t;
+
+  // control observation, the end of a burst
+  typedef enum logic [1:0] {
+    END_PAYLOAD,
+    END_SIGNAL_TEST,
+    END_TIMEOUT
+  } dm_end_e;
+
+  typedef struct packed {
+    logic valid;
+    dm_end_e cause;
+    logic [PRE_REPS_W:0] marker_rep;
+    sample_index_t sample;
+  } dm_burst_end_t;
 
   // decision to control, sign of Re c(0) in MARKER
   typedef struct packed {
