@@ -140,7 +140,7 @@ returns.
 
 The algorithm's sum S_k = S_(k - 128) + d_k - d_(k - 128 K_det) needs the
 product that leaves the sum, which is made again from stored correlations
-rather than stored itself, because a product takes 42 bits and a correlation
+rather than stored itself, because a product takes 40 bits and a correlation
 only 24. Two memories serve it.
 
 * The ring holds cq and ``|y|^2`` for the last 2,048 samples, addressed by the
@@ -162,22 +162,25 @@ since the restart and reads the phase memory as zero while the count is below
 128, and the ring as zero while it is below 128 K_det. The threshold test is
 enabled from sample 128 (K_det + 1).
 
-The first crossing in SEARCH is the detection. It opens a peak window of 128
-samples, the crossing sample included, which keeps the first sample of the
-largest power S_re^2 + S_im^2. At the last sample of the window the detector
-issues ``detect_all_peak_s15`` with the peak's sample number k*, S_(k*) and the
-unrounded c_(k*). The detector keeps running through every burst, and the
-control only listens to it in SEARCH and ACQUIRE.
+The first crossing in SEARCH, at sample k_0, is the detection. It opens a peak
+window of 128 samples, the crossing sample included, which keeps the first
+sample of the largest power S_re^2 + S_im^2, the power of the sample before it
+and, one sample later, the power of the sample after it. The quarter step q of
+the algorithm chapter needs that last power even for a peak at the window's
+last sample, so the detector issues ``detect_all_peak_s15`` with the sample
+after the window (k_0 + 128). It carries the peak's sample number k*, q, S_(k*)
+and the unrounded c_(k*). The detector keeps running through every burst, and
+the control only listens to it in SEARCH and ACQUIRE.
 
 Timing and carrier recovery
 ---------------------------
 
-At the event the control passes the start sample k* + 258 to the timing unit,
-which holds its NCO there with mu = 0. The correlation c_(k*) ends its window
-at k*, so the following repetitions start at k* + 2, k* + 130 and k* + 258,
-and the third is the first of PULL_IN. ACQUIRE's jobs (two CORDIC runs and a
-division) take about 60 cycles, and the first strobe comes at least 134
-samples after the event.
+At the event the control passes the start sample k* + 258 and q to the timing
+unit, which starts its NCO at k* + 258 + q / 4 samples with a zero rate. The
+correlation c_(k*) ends its window at k*, so the following repetitions start at
+k* + 2, k* + 130 and k* + 258, and the third is the first of PULL_IN. ACQUIRE's
+jobs (two CORDIC runs and a division) take about 60 cycles, and the first
+strobe comes at least 132 samples after the event.
 
 The interpolation instant of the half-chip sample is exactly one sample after
 the on-time instant, so both use one mu. A filtered sample m produces a
@@ -209,8 +212,8 @@ Sylvester Hadamard transform. One stage of 32 complex butterflies, whose
 outputs x(2i) + x(2i + 1) go to position i and x(2i) - x(2i + 1) to position
 i + 32, is applied six times in c1 to c6, and the register then holds c(a) in
 natural row order from c7. The arithmetic is exact, so the result equals the
-algorithm's transform bit for bit. The despread chips take 12 bits, because
--1,024 times -1 is +1,024, and each stage adds one bit, up to 18.
+algorithm's transform bit for bit. The algorithm's clamps are symmetric, so
+the despread chips keep their 11 bits, and each stage adds one bit, up to 17.
 
 The cover generator steps its LFSR once a cycle and fills the next symbol's
 64 cover chips in c23 to c86. It is seeded after the marker's second
@@ -337,7 +340,7 @@ Metric output
 -------------
 
 In PAYLOAD the output unit scales eight rows a cycle, mu(a) = clamp(round(G
-Re c(a)) + 20, 0, 63), with eight 16 x 18 multipliers, and fills the 384-bit
+Re c(a)) + 20, 0, 63), with eight 16 x 17 multipliers, and fills the 384-bit
 beat register by c16.
 
 The output buffer is one ``fk_ram_1r1w`` of 256 words of 32 bits, split into
@@ -383,7 +386,7 @@ Control
      - Crossing. Configuration sampled, DETECTS counts.
      - ACQUIRE
    * - ACQUIRE
-     - Strobe of the first chip, on time at sample k* + 258
+     - Strobe of the first chip, on time at sample k* + 258 + q / 4
      - PULL_IN
    * - PULL_IN
      - Chip 0 of repetition P
@@ -457,11 +460,11 @@ change only between bursts or on an APB write.
    * - ``detect_all_peak_s15``
      - ``dm_peak_t``
      - detect, ctrl and decide
-     - End of the peak window, with k*, S_(k*) and c_(k*).
+     - The sample after the peak window, with k*, q, S_(k*) and c_(k*).
    * - ``ctrl_timing_start``
      - ``dm_timing_start_t``
      - ctrl, timing
-     - On-time sample of the first PULL_IN chip.
+     - On-time instant of the first PULL_IN chip, k* + 258 and q.
    * - ``ctrl_timing_ending``
      - logic
      - ctrl, timing
@@ -549,10 +552,11 @@ suffix gives, and the monitor aligns them by sample number or symbol.
        and the NCO words for chip 0 in ``timing_nco_s10`` and
        ``carrier_nco_s10`` at the strobe of chip 0
    * - Every detection
-     - n_0 in ``detect_ctrl_cross_s15``, n* in ``detect_all_peak_s15``, theta,
-       M_S, F, phase_0 and U in ``decide_all_acquire``, Z, A_q, S_v, G_q and
-       the signal test in ``decide_ctrl_estimate``, the marker repetition and
-       the end of the burst in ``ctrl_burst_end``
+     - n_0 (k_0 here) in ``detect_ctrl_cross_s15``, n* (k*) in
+       ``detect_all_peak_s15``, theta, M_S, F, phase_0 and U in
+       ``decide_all_acquire``, Z, A_q, S_v, G_q and the signal test in
+       ``decide_ctrl_estimate``, the marker repetition and the end of the
+       burst in ``ctrl_burst_end``
 
 Memories
 --------
@@ -576,8 +580,8 @@ Smaller arrays are flops.
      - 2,540
      - flops
    * - Ring
-     - 2,048 x (cq 24, ``|y|^2`` 20)
-     - 90,112
+     - 2,048 x (cq 24, ``|y|^2`` 19)
+     - 88,064
      - ``fk_ram_1r1w``, sixteen 2P 256x32 macros
    * - Phase memory
      - 128 x (cq 24, old ring value 24, S 48)
@@ -588,8 +592,8 @@ Smaller arrays are flops.
      - 5,632 in four arrays of 1,408
      - flops, read 64 at once
    * - Transform register
-     - 64 x 36
-     - 2,304
+     - 64 x 34
+     - 2,176
      - flops
    * - Output buffer
      - 256 x 32, 16 slots
@@ -686,7 +690,7 @@ At the density of the decoder's gf32 synthesis (``make synth``, 34.0 mm^2 for
 2.08 M cells, about 16 um^2 a cell), the logic takes about 1.6 mm^2 and the
 twenty 2P 256x32 macros 1.93 mm^2, so the block needs about 3.5 mm^2 before
 halos. The ring is the largest single item. Its sixteen macros are set by the
-2,048 words that K_det up to 15 needs and by its 44-bit word, of which the
-second column of macros holds only 12 bits. The RAM wrapper tiles every
+2,048 words that K_det up to 15 needs and by its 43-bit word, of which the
+second column of macros holds only 11 bits. The RAM wrapper tiles every
 two-port array with the 256x32 macro. Tiled with the 1024x32 macro the ring
 would take four macros and about 0.5 mm^2 less.

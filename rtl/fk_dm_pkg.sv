@@ -18,26 +18,23 @@ package fk_dm_pkg;
   localparam int unsigned CORR_SPAN = PHASES - 1;
 
   // datapath widths
-  // The correlations, the rounded product and the transform carry one bit
-  // more than the rounded values need, because the negative rail despread by
-  // -1 reaches +2^n, which the next narrower width cannot hold.
   localparam int unsigned SAMPLE_W = 12;
   localparam int unsigned MF_HALF = 7;
   localparam int unsigned MF_TAPS = 2 * MF_HALF + 1;
   localparam int unsigned MF_TAP_W = 8;
   localparam int unsigned FILT_W = 10;
-  localparam int unsigned DET_CORR_W = FILT_W + 1 + CHIP_INDEX_W;
+  localparam int unsigned DET_CORR_W = FILT_W + CHIP_INDEX_W;
   localparam int unsigned CQ_W = 12;
-  localparam int unsigned DIFF_W = 21;
+  localparam int unsigned DIFF_W = 20;
   localparam int unsigned DET_REPS_MAX = 15;
   localparam int unsigned SUM_W = 24;
   localparam int unsigned POWER_W = 2 * SUM_W;
   localparam int unsigned ENERGY_W = 30;
-  localparam int unsigned SQUARE_W = 2 * FILT_W;
+  localparam int unsigned SQUARE_W = 2 * FILT_W - 1;
   localparam int unsigned RING_DEPTH = 2048;
   localparam int unsigned RING_ADDR_W = $clog2(RING_DEPTH);
   localparam int unsigned CHIP_W = 11;
-  localparam int unsigned ROW_VALUE_W = CHIP_W + 1 + ROW_W;
+  localparam int unsigned ROW_VALUE_W = CHIP_W + ROW_W;
   localparam int unsigned TIMING_SUM_W = CHIP_W + 1 + CHIP_INDEX_W;
   localparam int unsigned LOOP_ERROR_W = 16;
   localparam int unsigned ANGLE_W = 16;
@@ -315,6 +312,7 @@ package fk_dm_pkg;
   typedef struct packed {
     logic valid;
     sample_index_t peak_index;
+    logic signed [1:0] quarter;
     sum_iq_t sum;
     det_corr_iq_t corr;
   } dm_peak_t;
@@ -323,6 +321,7 @@ package fk_dm_pkg;
   typedef struct packed {
     logic valid;
     sample_index_t start_index;
+    logic signed [1:0] quarter;
   } dm_timing_start_t;
 
   // one chip strobe, on-time and half-chip samples
