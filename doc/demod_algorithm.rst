@@ -5,9 +5,17 @@ This chapter defines the waveform that the burst demodulator ``fk_demod``
 receives and its arithmetic bit for bit. The C model (``model/fk_dm_model.c``)
 implements it directly, and the RTL must produce the same detector values,
 correlations, decisions, NCO words, loop states and metrics for every input
-sample. Integers are two's complement. ``x >> s`` is an arithmetic shift right
-(floor division by 2^s), and sat_w(x) clamps x to the range of a w-bit signed
-integer.
+sample. Integers are two's complement. ``x >> s`` is an arithmetic shift right,
+which rounds toward minus infinity, and sat_w(x) clamps x to the range of a
+w-bit signed integer. Products and sums are exact unless a rule truncates them.
+
+The demodulator finds a burst by the differential correlation of its repeated
+preamble, takes the timing phase, the frequency offset and the carrier phase
+from the detector, pulls in a timing loop and a carrier loop on the known
+preamble, measures the signal amplitude and the noise, and finds the
+start-of-frame marker. It then despreads every payload symbol by the PN cover,
+correlates it with the 64 Hadamard rows and scales the real parts into the
+metrics of the gf64 decoder.
 
 Parameters and formats
 ----------------------
@@ -28,9 +36,9 @@ Parameters and formats
        output y 10 bits, look-ahead 7 input samples
    * - Detector words
      - correlation C 16 bits, Cq 12 bits, product Dq 20 bits, sum S 24 bits,
-       energy E 26 bits unsigned
+       energy E 30 bits unsigned
    * - THRESH
-     - 16 bits unsigned, T = THRESH / 2^16, default 2000
+     - 16 bits unsigned, T = THRESH / 2^16, default 2800
    * - R (PRE_REPS)
      - 6 bits, default 32, at least K_det + P + K_a + 10
    * - K_det, P, K_a (DET_REPS, PULL_REPS, AMP_REPS)
@@ -38,15 +46,15 @@ Parameters and formats
    * - Signal test S
      - S^2 = 49 / 16 (S = 1.75)
    * - Timing NCO
-     - tau, sample index with 24 fraction bits; rate nu 16 bits signed
-       (2^-24 samples a chip); mu 8 bits
+     - tau, sample index with 24 fraction bits, rate nu 16 bits signed
+       (2^-24 samples a chip), mu 8 bits
    * - Carrier NCO
-     - phase 24 bits (2^-24 cycle); frequency F 18 bits signed
+     - phase 24 bits (2^-24 cycle), frequency F 18 bits signed
        (2^-24 cycles a chip)
    * - Sine and cosine
      - 1,024 points a cycle, 12 bits signed, amplitude 2047
    * - Chip words
-     - on-time and half-chip samples 11 bits after interpolation and after
+     - on-time and half-chip samples, 11 bits after interpolation and after
        derotation
    * - Correlations c(a)
      - 17 bits, 64 rows, Sylvester Hadamard order
@@ -55,18 +63,391 @@ Parameters and formats
    * - Timing scale U
      - 24 bits unsigned, from the detector sum once a burst
    * - Timing error
-     - 16 bits signed (about 3,300 a sample of timing error)
+     - 16 bits signed, about 3,300 for one sample of timing error
    * - Loop gains
-     - eight gains (timing and carrier, Kp and Ki, acquisition and tracking),
-       each a 4-bit mantissa m and a 5-bit shift s, gain m / 2^s, m = 0
-       disables
-   * - FREQ_EST (status)
-     - 16 bits signed, the CORDIC angle of the detector sum, f = value / 2^22
-       cycles a chip
-   * - AMPLITUDE (status)
-     - S_A, 24 bits signed, sum of Re c(0) over the K_a repetitions
-   * - NOISE (status)
-     - S_v >> 10, 32 bits unsigned, S_v the sum of Re c(a)^2 for a = 1 to 63
-       over the K_a repetitions
-   * - G (status)
+     - eight gains, each a 4-bit mantissa m and a 5-bit shift s, gain
+       m / 2^s, m = 0 disables (defaults in Loop filters)
+   * - G
      - 16 bits unsigned, G = value / 2^20
+   * - FREQ_EST (status)
+     - 16 bits signed, the angle theta of the detector sum, frequency offset
+       theta / 2^22 cycles a chip
+   * - AMPLITUDE (status)
+     - S_A, 24 bits signed
+   * - NOISE (status)
+     - S_v >> 10, 32 bits unsigned
+   * - GAIN (status)
+     - G_q, 16 bits unsigned
+
+Waveform
+--------
+
+Chips are BPSK with values +1 and -1. A burst is R repetitions of the preamble
+p, the marker (two repetitions of -p) and N payload symbols of 64 chips, sent
+back to back. Chip k of payload symbol j carries the code symbol x_j as
+
+    d = W(x_j, k) s_(64 j + k)
+
+where W(a, k) = (-1)^popcount(a and k) is row a of the 64 x 64 Sylvester
+Hadamard matrix in natural order and s_n is the cover chip of payload chip n.
+The cover LFSR restarts at the first payload chip and runs across symbols.
+The first 17 cover chips are -1.
+
+The chip pulse is a root-raised cosine with roll-off 0.35 and unit energy. The
+complex baseband input is
+
+    r(t) = exp(j (2 pi f t + phi)) sum over i of d_i g(t - i) + n(t)
+
+with t in chips from the centre of the burst's first chip, carrier offset f in
+cycles a chip (within +/-0.004), carrier phase phi and complex white Gaussian
+noise n. Input sample m is taken at t_m = (m - m_0) (1 + e) / 2, where m_0 is
+the sample time of the first chip's centre, which has any fractional part,
+and e is the sample clock offset (within +/-1e-4). Nominally there are two
+samples a chip.
+
+The input is 12-bit I and 12-bit Q. The front end's AGC holds the total RMS of
+the complex samples between 1/16 and 1/4 of full scale (128 to 512 LSB). Chip
+Ec/N0 runs from the operating point (about -10 dB) to +10 dB.
+
+Front end
+---------
+
+Filtered sample y_n is centred on input sample n and is computed when input
+sample n + 7 is taken:
+
+    y_n = sat_10((sum over k = -7 to 7 of h(k) x_(n + k) + 256) >> 9)
+
+for the real and the imaginary part alike. Input samples before the first one
+after a restart count as zero. The gain is chosen so that noise alone at the
+lowest input level gives y an RMS of about 29 LSB in each part, and a burst at
++10 dB and the highest level stays below the clamp.
+
+Preamble detector
+-----------------
+
+The detector runs on every filtered sample, in every state. Filtered sample n
+is counted from 0 after the restart that reset or a rising CTRL enable causes.
+Values at negative indices are zero.
+
+Correlation with the preamble over the 64-chip window that ends at n, with
+taps two samples apart:
+
+    C_n = sum over k = 0 to 63 of p_k y_(n - 126 + 2 k)
+    Cq_n = sat_12((C_n + 8) >> 4)
+
+Differential product with the window one repetition (128 samples) earlier:
+
+    D_n = Cq_n conj(Cq_(n-128))
+    Dq_n = (D_n + 8) >> 4
+
+Real and imaginary parts are rounded separately. The sum over the last K_det
+repetitions at the same sample phase is
+
+    S_n = sum over j = 0 to K_det - 1 of Dq_(n - 128 j)
+
+and is kept as S_n = S_(n-128) + Dq_n - Dq_(n - 128 K_det), which is exact
+because every term is an integer. The energy covers the same K_det
+repetitions:
+
+    E_n = sum over k = 0 to 64 K_det - 1 of |y_(n - 2 k)|^2
+
+with |y|^2 = Re(y)^2 + Im(y)^2, kept as E_n = E_(n-2) + |y_n|^2 -
+|y_(n - 128 K_det)|^2. An energy over one repetition alone fell at the end of a
+strong burst while the sum still held the payload, and the ratio crossed.
+
+Threshold test. For a noiseless preamble at the right phase 64 |S_n| / E_n is
+1. The test compares that ratio with T = THRESH / 2^16 without a divide:
+
+    M_n = (THRESH E_n) >> 22
+    crossing at n when Re(S_n)^2 + Im(S_n)^2 > M_n^2
+
+The strict comparison keeps an input of zeros from crossing. A crossing counts
+only in SEARCH and only when n >= 128 (K_det + 1), so that the sums are full.
+
+Peak pick. The first crossing sample n_0 opens a window of 128 samples,
+n_0 to n_0 + 127. The peak n* is the sample of the window with the largest
+Re(S_n)^2 + Im(S_n)^2, the earliest one on a tie. The window ends the search
+whatever the values after the crossing are. The peak gives the timing phase to
+half a chip and the end of a repetition: the window of C_(n*) ends at the last
+chip of a preamble repetition.
+
+Configuration (R, K_det, P, K_a, THRESH, the gains, BURST_SYMS and CODE_SLOT)
+is taken at the crossing sample n_0 and holds until the burst ends.
+
+Acquisition
+-----------
+
+At the end of the peak window the CORDIC (see CORDIC) gives:
+
+* theta, the angle of S_(n*) (full circle), and its magnitude M_S;
+* psi, the angle of C_(n*) (full circle).
+
+theta is the phase that the carrier turns through in 64 chips, so the carrier
+NCO's frequency word is F = 4 theta. The range +/-2^15 of theta is +/-0.78 % of
+the chip rate. theta is reported as FREQ_EST.
+
+The first correlator chip is chip 0 of repetition r = 0 (the first PULL-IN
+repetition). Its on-time point is filtered sample n* + 258 with mu = 0, which
+is 160.5 chips after the middle of the peak's window, so the carrier NCO
+starts at
+
+    phase_0 = (256 psi + 128 F + 32 F + (F >> 1)) mod 2^24
+
+The timing NCO starts at tau = (n* + 258) 2^24 and nu = 0. The timing scale is
+
+    U = min(2^24 - 1, floor(K_det 2^30 / M_S))
+
+and U = 2^24 - 1 when M_S is zero. |S| / K_det estimates the squared
+amplitude of the correlation, so U normalizes the timing error to the signal
+level (see Timing error).
+
+Chip timing and interpolation
+-----------------------------
+
+tau holds the on-time point of the next chip: floor(tau / 2^24) is the filtered
+sample n_k before it and mu = (tau >> 16) mod 256 the fraction in 1/256 of a
+sample. The half-chip sample of chip k lies one sample later, between chips k
+and k + 1, and uses the same mu.
+
+The chip strobe of chip k comes with filtered sample n_k + 3, that is with
+input sample n_k + 10, the last one that the half-chip sample needs. With the
+NCO rates in their ranges every chip has its own filtered sample. After the
+chip, tau advances by 2 2^24 + nu.
+
+Both interpolators are cubic Lagrange interpolators in Farrow form on four
+consecutive filtered samples (a, b, c, d). The on-time sample uses
+y_(n_k - 1) to y_(n_k + 2) and the half-chip sample y_(n_k) to y_(n_k + 3).
+For each part:
+
+    d1 = -2a - 3b + 6c - d
+    d2 = 3a - 6b + 3c
+    d3 = -a + 3b - 3c + d
+    t = 4 d3
+    t = ((t mu) >> 8) + 4 d2
+    t = ((t mu) >> 8) + 4 d1
+    t = (t mu) >> 8
+    out = sat_11(b + ((43691 t + 2^19) >> 20))
+
+The factor 43691 / 2^20 stands for 1/24. At mu = 0 the output is b.
+
+Carrier NCO and derotation
+--------------------------
+
+The carrier NCO holds a 24-bit phase for chip 0 of each repetition and steps by
+F each chip. The on-time sample of chip k is derotated by the phase of the
+chip, the half-chip sample by that phase plus F >> 1. A phase q selects table
+entry i = q >> 14 of
+
+    COS(i) = floor(2047 cos(2 pi i / 1024) + 0.5),  SIN(i) = COS((i - 256) mod 1024)
+
+and the derotated sample z = r exp(-j phase) is
+
+    Re z = sat_11((Re(r) COS(i) + Im(r) SIN(i) + 1024) >> 11)
+    Im z = sat_11((Im(r) COS(i) - Re(r) SIN(i) + 1024) >> 11)
+
+Symbol correlation and decision
+-------------------------------
+
+The 64 derotated on-time samples of a repetition (or symbol) are despread when
+the repetition is complete, so the choice of spreading sequence is made on the
+previous repetition. Repetitions before the payload are despread by p, and
+payload symbol j by s_(64 j) to s_(64 j + 63):
+
+    u_k = cover_k z_k
+
+The 64-point fast Hadamard transform gives
+
+    c(a) = sum over k of W(a, k) u_k,  a = 0 to 63
+
+exactly, in 17 bits (any butterfly order gives the same integers). Before the
+payload the winning row is w = 0. In the payload it is the row with the
+largest Re c(a), the lowest row on a tie.
+
+Errors
+------
+
+Phase error. The CORDIC gives the angle of c(w). In PULL-IN and ESTIMATE the
+sign of row 0 is known, so the full angle is used. In MARKER and PAYLOAD the
+angle is folded: when Re c(w) < 0 the vector is negated first, so the marker's
+inverted repetitions give no phase step. The phase error e_p is 16 bits in
+2^-16 cycle.
+
+Timing error. With d_k = W(w, k) cover_k the chip values of the winning row
+and h_k the derotated half-chip sample after chip k,
+
+    L - E = sum over k = 0 to 62 of (d_k - d_(k+1)) h_k
+    X = Re c(w) Re(L - E) + Im c(w) Im(L - E)
+    e_t = sat_16((X U) >> 33)
+
+L - E is the difference of the late and the early correlation of the winning
+row. The half-chip sample after chip 63 is not used, because the next chip is
+not known in the payload. e_t is positive when the on-time points come early,
+and about 3,300 for one sample of timing error at any signal level.
+
+Loop filters
+------------
+
+Each loop is proportional and integral. Repetitions before PAYLOAD use the
+acquisition gains, payload symbols the tracking gains. With gain m / 2^s the
+updates of one repetition are
+
+    dtau   = clamp((m_tp 4096 e_t) >> s_tp, -2^23, 2^23)
+    dnu    = (m_ti 4096 e_t) >> s_ti
+    dphase = (m_cp 256 e_p) >> s_cp
+    dF     = (m_ci 256 e_p) >> s_ci
+
+The updates of repetition r take effect at chip 0 of repetition r + 2, because
+the correlation of r is complete only during r + 1. After tau and the phase
+have stepped from chip 63 of repetition r + 1 to chip 0 of r + 2:
+
+    nu = sat_16(nu + dnu)
+    F = sat_18(F + dF)
+    tau = tau + dtau
+    phase = (phase + dphase) mod 2^24
+
+.. list-table:: Default gains
+   :header-rows: 1
+
+   * - Gain
+     - Acquisition m, s
+     - Tracking m, s
+   * - Timing Kp
+     - 7, 4
+     - 9, 7
+   * - Timing Ki
+     - 10, 17
+     - 12, 17
+   * - Carrier Kp
+     - 5, 4
+     - 13, 7
+   * - Carrier Ki
+     - 13, 14
+     - 10, 17
+
+In loop terms the acquisition gains correct about 0.35 of a timing error and
+0.31 of a phase error each repetition, the tracking gains 0.06 and 0.10. The
+timing integral gain is kept small in acquisition, because a larger one let the
+pull-in from a quarter-chip error overshoot the rate, and the drift of
++/-100 ppm is only 0.0064 samples a repetition.
+
+Burst sequence
+--------------
+
+Repetitions are counted r = 0, 1, ... from the first PULL-IN repetition, one
+every 64 chip strobes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Repetitions
+     - Steps
+   * - SEARCH
+     - 
+     - crossing, peak window of 128 samples
+   * - ACQUIRE
+     - 
+     - from the end of the peak window to the strobe of chip 0 of r = 0
+   * - PULL-IN
+     - r = 0 to P - 1
+     - loops at acquisition gains, despread by p
+   * - ESTIMATE
+     - r = P to P + K_a - 1
+     - loops as before, sums S_A and S_v
+   * - MARKER
+     - r = P + K_a to the marker
+     - loops with folded phase error, marker test
+   * - PAYLOAD
+     - N symbols after the marker
+     - tracking gains, decisions, metrics
+
+Estimate. Over the ESTIMATE repetitions
+
+    S_A = sum of Re c(0)
+    S_v = sum of Re c(a)^2 for a = 1 to 63
+
+so the amplitude is A = S_A / K_a and the noise variance
+sigma^2 = S_v / (63 K_a). No division is needed.
+
+Signal test. When the last ESTIMATE repetition is complete the burst passes if
+
+    S_A > 0 and 63 x 16 S_A^2 >= 49 K_a S_v
+
+which is A >= S sigma with S = 1.75. A failed test is a false detection.
+For noise alone A / sigma has a standard deviation of 1 / sqrt(K_a) about
+zero, so with K_a = 8 noise passes with probability about 4e-7. The loops do
+not bias A, because a repetition's correction takes effect only on later
+repetitions.
+
+Gain. The metric gain is G_q = min(65535, G_1, G_2) with
+
+    G_1 = floor(63 S_A 2^20 / S_v)   (not taken when S_v = 0)
+    G_2 = floor(43 K_a 2^20 / S_A)
+
+G_1 is A / sigma^2 and G_2 is 43 / A, both with 20 fraction bits. A sequential
+divider forms the one selected by comparing 63 S_A^2 with 43 K_a S_v. It has
+the whole MARKER state to finish.
+
+Marker test. In MARKER each repetition's Re c(0) is tested for a negative sign.
+The marker is found at repetition r when Re c(0) < 0 at r and at r - 1, both
+in MARKER. The payload starts with repetition r + 1, which is despread by the
+cover from s_0. When no marker is found by repetition R + 1, the burst is a
+timeout. A signal test failure or a timeout decided on repetition r takes
+effect where a loop update of r would: the chip path stops after the strobe of
+chip 63 of repetition r + 1, FALSE_DETECTS counts, nothing is emitted and
+crossings are tested again from the next filtered sample. After a failed
+signal test the marker test is not applied.
+
+Payload. Symbol j = 0 to N - 1 gives one beat of metrics with tuser equal to
+CODE_SLOT and tlast on j = N - 1. At the strobe of the last chip of symbol
+N - 1 the chip path stops and SEARCH resumes with the next filtered sample.
+The detector ran on through the burst, so a preamble that follows at once is
+found.
+
+Metrics
+-------
+
+For payload symbol j and row a:
+
+    mu(a) = clamp(((G_q Re c(a) + 2^19) >> 20) + 20, 0, 63)
+
+that is round(G Re c(a)) + 20 with ties rounded up. Below the cap G = A /
+sigma^2 puts the metrics on the decoder's scale, 2 c(a) / N0 for unit symbol
+energy. Above it the winning row's mean metric is 63.
+
+CORDIC
+------
+
+The CORDIC works in vectoring mode on a pair (x, y) of signed integers of up
+to 24 bits. In full mode it gives the angle over the whole circle, in folded
+mode the angle of the vector or of its negation, whichever has x >= 0.
+
+1. z = 0. If x < 0, both are negated, and in full mode z = 2^19.
+2. x and y are multiplied by 16.
+3. For i = 0 to 15, if y >= 0: x += y >> i, y -= x_old >> i, z += A_i, and
+   otherwise x -= y >> i, y += x_old >> i, z -= A_i. x_old is x before the
+   step.
+4. The angle is ((z + 8) >> 4) mod 2^16 as a 16-bit signed value, in 2^-16
+   cycle. The magnitude is x >> 4, about 1.6468 |(x, y)|.
+
+A_i = round(2^20 atan(2^-i) / (2 pi)): 131072, 77376, 40884, 20753, 10417,
+5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5.
+
+Records
+-------
+
+The model reports, and the testbench compares, the following values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - When
+     - Values
+   * - Every filtered sample
+     - y_n, C_n, Dq_n, S_n, E_n, crossing
+   * - Every repetition and symbol
+     - state, r, payload symbol j, the 64 c(a), w, e_p, X, e_t, and tau, nu,
+       phase and F as they are for chip 0, the 64 metrics in the payload
+   * - Every detection
+     - n_0, n*, theta, M_S, U, phase_0, S_A, S_v, G_q, signal test, marker
+       repetition, how the burst ended and on which sample
