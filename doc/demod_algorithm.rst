@@ -44,7 +44,7 @@ Parameters and formats
    * - K_det, P, K_a (DET_REPS, PULL_REPS, AMP_REPS)
      - 4 bits each, 1 to 15, defaults 8, 6 and 8
    * - Signal test S
-     - S^2 = 49 / 16 (S = 1.75)
+     - S^2 = 64 / 16 (S = 2)
    * - Timing NCO
      - tau, sample index with 24 fraction bits, rate nu 16 bits signed
        (2^-24 samples a chip), mu 8 bits
@@ -73,7 +73,7 @@ Parameters and formats
      - 16 bits signed, the angle theta of the detector sum, frequency offset
        theta / 2^22 cycles a chip
    * - AMPLITUDE (status)
-     - S_A, 24 bits signed
+     - A_q, 22 bits unsigned
    * - NOISE (status)
      - S_v >> 10, 32 bits unsigned
    * - GAIN (status)
@@ -353,7 +353,7 @@ every 64 chip strobes.
      - loops at acquisition gains, despread by p
    * - ESTIMATE
      - r = P to P + K_a - 1
-     - loops as before, sums S_A and S_v
+     - loops as before, sums Z and S_v
    * - MARKER
      - r = P + K_a to the marker
      - loops with folded phase error, marker test
@@ -363,29 +363,38 @@ every 64 chip strobes.
 
 Estimate. Over the ESTIMATE repetitions
 
-    S_A = sum of Re c(0)
+    Z = sum of c(0)  (complex)
     S_v = sum of Re c(a)^2 for a = 1 to 63
 
-so the amplitude is A = S_A / K_a and the noise variance
-sigma^2 = S_v / (63 K_a). No division is needed.
+The magnitude of Z is taken from the CORDIC as
+
+    A_q = (M_Z 39797) >> 16
+
+where M_Z is the CORDIC magnitude of Z and 39797 / 2^16 is the inverse CORDIC
+gain. The amplitude is A = A_q / K_a and the noise variance
+sigma^2 = S_v / (63 K_a). The magnitude of the coherent sum is used rather
+than its real part, because the carrier loop is still pulling in the
+frequency during ESTIMATE. With the real part the mean A / sigma at the
+operating point came out about 1 dB low, with a spread that failed about 2e-3
+of the bursts.
 
 Signal test. When the last ESTIMATE repetition is complete the burst passes if
 
-    S_A > 0 and 63 x 16 S_A^2 >= 49 K_a S_v
+    Z is not zero and 63 x 16 (Re(Z)^2 + Im(Z)^2) >= 64 K_a S_v
 
-which is A >= S sigma with S = 1.75. A failed test is a false detection.
-For noise alone A / sigma has a standard deviation of 1 / sqrt(K_a) about
-zero, so with K_a = 8 noise passes with probability about 4e-7. The loops do
-not bias A, because a repetition's correction takes effect only on later
-repetitions.
+which is A >= S sigma with S = 2. A failed test is a false detection. For noise
+alone each c(0) is a complex Gaussian value of variance 2 sigma^2 that the
+loops cannot bias, because a repetition's correction takes effect only on
+later repetitions. |Z| / K_a is then Rayleigh distributed and passes with
+probability exp(-S^2 K_a / 2), 1.1e-7 at K_a = 8.
 
 Gain. The metric gain is G_q = min(65535, G_1, G_2) with
 
-    G_1 = floor(63 S_A 2^20 / S_v)   (not taken when S_v = 0)
-    G_2 = floor(43 K_a 2^20 / S_A)
+    G_1 = floor(63 A_q 2^20 / S_v)   (not taken when S_v = 0)
+    G_2 = floor(43 K_a 2^20 / A_q)   (not taken when A_q = 0)
 
 G_1 is A / sigma^2 and G_2 is 43 / A, both with 20 fraction bits. A sequential
-divider forms the one selected by comparing 63 S_A^2 with 43 K_a S_v. It has
+divider forms the one selected by comparing 63 A_q^2 with 43 K_a S_v. It has
 the whole MARKER state to finish.
 
 Marker test. In MARKER each repetition's Re c(0) is tested for a negative sign.
@@ -449,5 +458,5 @@ The model reports, and the testbench compares, the following values.
      - state, r, payload symbol j, the 64 c(a), w, e_p, X, e_t, and tau, nu,
        phase and F as they are for chip 0, the 64 metrics in the payload
    * - Every detection
-     - n_0, n*, theta, M_S, U, phase_0, S_A, S_v, G_q, signal test, marker
+     - n_0, n*, theta, M_S, U, phase_0, Z, A_q, S_v, G_q, signal test, marker
        repetition, how the burst ended and on which sample

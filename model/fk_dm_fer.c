@@ -37,6 +37,10 @@ typedef struct {
   long marker_errors;
   long noise_beats;
   long symbol_errors;
+  long tested;
+  double ratio_sum;
+  double ratio_sq;
+  double ratio_min;
 } tally_t;
 
 static uint64_t mix(uint64_t x) {
@@ -65,6 +69,7 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
   int16_t *in_q = malloc(sizeof(int16_t) * cap);
   fk_dm_t *dm = fk_dm_new(&run->cfg);
   memset(t, 0, sizeof(*t));
+  t->ratio_min = 1e9;
 
   for (int b = 0; b < run->bursts; b++) {
     uint64_t key = mix(mix(run->seed) ^ ((uint64_t)point << 40) ^ (uint64_t)b);
@@ -99,9 +104,12 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     int beats = 0;
     int last_seen = 0;
     int marker_bad = 0;
+    fk_dm_burst_t ended[8];
+    int ends = 0;
     double first_chip = fk_dm_wave_chip_time(&wave, (reps + 2) * FK_DM_CHIPS);
     for (int64_t m = 0; m < count; m++) {
       int events = fk_dm_sample(dm, in_i[m], in_q[m]);
+      if ((events & FK_DM_EV_BURST) && ends < 8) ended[ends++] = *fk_dm_last_burst(dm);
       if (!(events & FK_DM_EV_SYMBOL)) continue;
       const fk_dm_symbol_t *sym = fk_dm_last_symbol(dm);
       if (!sym->beat) continue;
@@ -120,6 +128,17 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     }
     fk_dm_counters_t counters;
     fk_dm_counters(dm, &counters);
+    for (int e = 0; e < ends; e++) {
+      /* A / sigma of every detection that reached the signal test */
+      if (ended[e].amp_sum == 0 && ended[e].noise_sum == 0) continue;
+      double a = (double)ended[e].amp_sum / run->cfg.amp_reps;
+      double v = (double)ended[e].noise_sum / (63.0 * run->cfg.amp_reps);
+      double ratio = v > 0.0 ? a / sqrt(v) : 0.0;
+      t->tested++;
+      t->ratio_sum += ratio;
+      t->ratio_sq += ratio * ratio;
+      if (ratio < t->ratio_min) t->ratio_min = ratio;
+    }
     if (run->verbose > 2) {
       const fk_dm_burst_t *bb = fk_dm_last_burst(dm);
       double a = (double)bb->amp_sum / run->cfg.amp_reps;
@@ -330,18 +349,22 @@ int main(int argc, char **argv) {
          (unsigned long long)run.seed);
   printf("# offsets: frequency within +-%g of the chip rate, clock within +-%g ppm, level %g to %g\n",
          run.freq_max, run.ppm_max, run.level_low, run.level_high);
-  printf("# %7s %8s %8s %11s %11s %8s %8s %8s %8s %10s\n", "ebn0_db", "ecn0_db", "bursts",
-         "fer_chain", "fer_ideal", "missed", "false", "marker", "extra", "ser_chain");
+  printf("# %7s %8s %8s %11s %11s %8s %8s %8s %8s %10s %8s %8s %8s\n", "ebn0_db", "ecn0_db",
+         "bursts", "fer_chain", "fer_ideal", "missed", "false", "marker", "extra", "ser_chain",
+         "a_sigma", "sd", "min");
   fflush(stdout);
   for (int p = 0; p < points; p++) {
     tally_t t;
     run_point(&run, p, ebn0[p], &t);
     double received = (double)(run.bursts - t.missed) * run.n;
-    printf("  %7.3f %8.3f %8d %11.4e %11.4e %8ld %8ld %8ld %8ld %10.4e\n", ebn0[p],
-           fk_dm_wave_ecn0(ebn0[p], fk_chan_rate(run.code)), run.bursts,
+    double mean = t.tested ? t.ratio_sum / t.tested : 0.0;
+    double sd = t.tested ? sqrt(fmax(0.0, t.ratio_sq / t.tested - mean * mean)) : 0.0;
+    printf("  %7.3f %8.3f %8d %11.4e %11.4e %8ld %8ld %8ld %8ld %10.4e %8.3f %8.3f %8.3f\n",
+           ebn0[p], fk_dm_wave_ecn0(ebn0[p], fk_chan_rate(run.code)), run.bursts,
            (double)t.chain_errors / run.bursts, (double)t.ideal_errors / run.bursts, t.missed,
            t.false_detects, t.marker_errors, t.noise_beats,
-           received > 0 ? t.symbol_errors / received : 0.0);
+           received > 0 ? t.symbol_errors / received : 0.0, mean, sd,
+           t.tested ? t.ratio_min : 0.0);
     fflush(stdout);
   }
   return 0;

@@ -93,7 +93,8 @@ struct fk_dm {
   int marker_rep;
   int symbol;
   uint32_t cover;
-  int64_t amp_sum;
+  int64_t amp_re;
+  int64_t amp_im;
   uint64_t noise_sum;
   int gain;
 
@@ -364,7 +365,8 @@ static void start_tracking(fk_dm_t *dm) {
   dm->prev_negative = 0;
   dm->marker_rep = -1;
   dm->symbol = -1;
-  dm->amp_sum = 0;
+  dm->amp_re = 0;
+  dm->amp_im = 0;
   dm->noise_sum = 0;
   dm->gain = 0;
 
@@ -465,27 +467,35 @@ static int finish_rep(fk_dm_t *dm) {
 
   /* estimate and signal test */
   if (state == FK_DM_ESTIMATE) {
-    dm->amp_sum += sym->corr_re[0];
+    dm->amp_re += sym->corr_re[0];
+    dm->amp_im += sym->corr_im[0];
     for (int a = 1; a < FK_DM_CHIPS; a++) {
       dm->noise_sum += (uint64_t)((int64_t)sym->corr_re[a] * sym->corr_re[a]);
     }
     if (dm->rep == cfg->pull_reps + cfg->amp_reps - 1) {
-      int64_t amp = dm->amp_sum;
+      uint64_t power = (uint64_t)(dm->amp_re * dm->amp_re + dm->amp_im * dm->amp_im);
       uint64_t noise = dm->noise_sum;
-      int ok = amp > 0 && (uint64_t)(63 * 16 * amp * amp) >=
-                              (uint64_t)FK_DM_SIGNAL_S2 * (uint64_t)cfg->amp_reps * noise;
-      dm->burst.amp_sum = amp;
+      int ok = 63 * 16 * power >= (uint64_t)FK_DM_SIGNAL_S2 * (uint64_t)cfg->amp_reps * noise &&
+               power > 0;
+      int angle;
+      int64_t magnitude;
+      fk_dm_cordic(dm->amp_re, dm->amp_im, 0, &angle, &magnitude);
+      uint64_t amp = ((uint64_t)magnitude * FK_DM_CORDIC_INV_GAIN) >> 16;
+      dm->burst.amp_re = dm->amp_re;
+      dm->burst.amp_im = dm->amp_im;
+      dm->burst.amp_sum = (int64_t)amp;
       dm->burst.noise_sum = noise;
       dm->burst.signal_ok = ok;
       if (ok) {
-        uint64_t capped = ((uint64_t)FK_DM_GAIN_CAP * cfg->amp_reps << FK_DM_GAIN_FRAC) /
-                          (uint64_t)amp;
-        uint64_t gain = capped;
+        uint64_t gain = FK_DM_GAIN_MAX;
+        if (amp > 0) {
+          uint64_t capped = ((uint64_t)FK_DM_GAIN_CAP * cfg->amp_reps << FK_DM_GAIN_FRAC) / amp;
+          if (capped < gain) gain = capped;
+        }
         if (noise > 0) {
-          uint64_t plain = ((uint64_t)63 * (uint64_t)amp << FK_DM_GAIN_FRAC) / noise;
+          uint64_t plain = ((uint64_t)63 * amp << FK_DM_GAIN_FRAC) / noise;
           if (plain < gain) gain = plain;
         }
-        if (gain > FK_DM_GAIN_MAX) gain = FK_DM_GAIN_MAX;
         dm->gain = (int)gain;
         dm->burst.gain = dm->gain;
       } else {

@@ -28,7 +28,9 @@ extern "C" {
 #define FK_DM_PULL_REPS_DEFAULT 6
 #define FK_DM_AMP_REPS_DEFAULT 8
 /* S^2 x 16 of the signal test */
-#define FK_DM_SIGNAL_S2 49
+#define FK_DM_SIGNAL_S2 64
+/* 2^16 / 1.6467603, the inverse CORDIC gain */
+#define FK_DM_CORDIC_INV_GAIN 39797
 
 /* metric scale */
 #define FK_DM_GAIN_FRAC 20
@@ -108,7 +110,9 @@ typedef struct {
   int init_phase;
   int64_t sum_mag;
   uint32_t timing_scale;
-  int64_t amp_sum;
+  int64_t amp_re;
+  int64_t amp_im;
+  int64_t amp_sum; /* |sum of c(0)| from the CORDIC magnitude */
   uint64_t noise_sum;
   int signal_ok;
   int gain;
