@@ -344,10 +344,11 @@ every 64 chip strobes.
      - Steps
    * - SEARCH
      - 
-     - crossing, peak window of 128 samples
+     - threshold test on every filtered sample
    * - ACQUIRE
      - 
-     - from the end of the peak window to the strobe of chip 0 of r = 0
+     - from the crossing, through the peak window, to the strobe of chip 0
+       of r = 0
    * - PULL-IN
      - r = 0 to P - 1
      - loops at acquisition gains, despread by p
@@ -460,3 +461,55 @@ The model reports, and the testbench compares, the following values.
    * - Every detection
      - n_0, n*, theta, M_S, U, phase_0, Z, A_q, S_v, G_q, signal test, marker
        repetition, how the burst ended and on which sample
+
+Waveform generator
+------------------
+
+``model/fk_dm_wave.c`` generates the input in floating point. Every input
+sample evaluates the closed form of the pulse at its exact time for each chip
+within 6 chips, so fractional timing and the sample clock offset are exact. A
+burst's samples are scaled so that their expected total RMS, with signal power
+1 and noise power 2 N0 a sample (N0 = 1 / (Ec/N0)), equals the requested
+level. Noise alone is scaled by its own power. Each part is then rounded to the
+nearest integer and clamped to -2048 to 2047. Samples before and after the
+burst carry noise at the same scale.
+
+For the chain runs Ec/N0 = Eb/N0 x 6 R_c / 64, with R_c = K / N of the code
+(0.7569 for ``codes/r075.json``), so that Eb/N0 has the meaning of the
+decoder's error-rate runs. The preamble's energy is not charged to Eb.
+
+Model programs
+--------------
+
+``model/dm.mk`` builds the model into ``build/model/libfk_dm.a`` and
+``libfk_dm.so`` (the testbench calls it over DPI through
+``model/fk_dm_model.h``) and has two targets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Run
+   * - ``dm-model-test``
+     - Constant tables, FHT, CORDIC, interpolator and derotation; 18 bursts of
+       200 symbols at Ec/N0 +10 dB over the corners of frequency, clock offset,
+       timing phase and level, every symbol and the payload start checked; two
+       noiseless bursts back to back; two full bursts at Eb/N0 1.4 dB and one at
+       Ec/N0 +10 dB through the gf64 decoder model; 2e6 samples of noise at
+       three levels with no detection at the default threshold, and the same
+       at a third of it with every detection ending false and no beat. It
+       ends with ``N passed, N failed``.
+   * - ``dmfer``
+     - Bursts of the code ``DMFER_CODE`` (``codes/r075.json``) with a random
+       codeword, carrier phase, timing phase, frequency offset within
+       +/-0.4 % of the chip rate, clock offset within +/-100 ppm and level
+       between 1/16 and 1/4 (log-uniform), R = 32, through the model and the
+       gf64 decoder model at Imax 8, beside the decoder on ideal metrics of the
+       same codeword. ``EBN0`` and ``FRAMES`` select the points and bursts a
+       point. It reports both FERs, missed bursts, false detections, marker
+       errors, beats outside a burst, the payload's symbol error rate and the
+       mean, spread and lowest A / sigma at the signal test.
+       ``DMFER_ARGS`` passes ``--freq``, ``--ppm``, ``--level LOW:HIGH``,
+       ``--thresh``, ``--reps``, ``--gain INDEX:MANT:SHIFT`` or
+       ``--noise SAMPLES`` (noise alone at three levels, with the count of
+       samples above several thresholds).

@@ -602,8 +602,9 @@ int fk_dm_sample(fk_dm_t *dm, int in_i, int in_q) {
 
   /* search and peak pick */
   const fk_dm_detect_t *det = &dm->det;
-  if (dm->state == FK_DM_SEARCH && !dm->tracking) {
-    if (!dm->peak_active && det->crossed) {
+  if (!dm->tracking) {
+    if (dm->state == FK_DM_SEARCH && det->crossed) {
+      dm->state = FK_DM_ACQUIRE;
       dm->peak_active = 1;
       dm->cross = n;
       dm->peak_power = -1;
