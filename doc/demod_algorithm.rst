@@ -177,7 +177,8 @@ is taken at the crossing sample n_0 and holds until the burst ends.
 Acquisition
 -----------
 
-At the end of the peak window the CORDIC (see CORDIC) gives:
+At filtered sample n_0 + 128, after the peak window, the CORDIC (see CORDIC)
+gives:
 
 * theta, the angle of S_(n*) (full circle), and its magnitude M_S;
 * psi, the angle of C_(n*) (full circle).
@@ -187,13 +188,26 @@ NCO's frequency word is F = 4 theta. The range +/-2^15 of theta is +/-0.78 % of
 the chip rate. theta is reported as FREQ_EST.
 
 The first correlator chip is chip 0 of repetition r = 0 (the first PULL-IN
-repetition). Its on-time point is filtered sample n* + 258 with mu = 0, which
-is 160.5 chips after the middle of the peak's window, so the carrier NCO
-starts at
+repetition). Its on-time point is filtered sample n* + 258 moved by a quarter
+sample toward the larger neighbour of the peak. With P_-, P_0 and P_+ the
+values of Re(S)^2 + Im(S)^2 at n* - 1, n* and n* + 1:
+
+    q = +1 if 3 P_+ - P_- > 2 P_0,
+    otherwise q = -1 if 3 P_- - P_+ > 2 P_0,
+    otherwise q = 0
+
+which is a parabola through the three values with its vertex beyond a quarter
+sample. P_+ may come from the sample after the peak window, so ACQUIRE starts
+from n_0 + 128. Without the quarter step a noisy choice between two
+neighbours left up to 0.8 samples of timing error, and the pull-in lost
+enough amplitude to fail the signal test. The carrier phase refers to
+n* + 258, 160.5 chips after the middle of the peak's window, so the carrier
+NCO starts at
 
     phase_0 = (256 psi + 128 F + 32 F + (F >> 1)) mod 2^24
 
-The timing NCO starts at tau = (n* + 258) 2^24 and nu = 0. The timing scale is
+The timing NCO starts at tau = (n* + 258) 2^24 + q 2^22 and nu = 0. The
+timing scale is
 
     U = min(2^24 - 1, floor(K_det 2^30 / M_S))
 
@@ -459,7 +473,7 @@ The model reports, and the testbench compares, the following values.
      - state, r, payload symbol j, the 64 c(a), w, e_p, X, e_t, and tau, nu,
        phase and F as they are for chip 0, the 64 metrics in the payload
    * - Every detection
-     - n_0, n*, theta, M_S, U, phase_0, Z, A_q, S_v, G_q, signal test, marker
+     - n_0, n*, q, theta, M_S, U, phase_0, Z, A_q, S_v, G_q, signal test, marker
        repetition, how the burst ended and on which sample
 
 Waveform generator

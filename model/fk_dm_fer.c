@@ -140,13 +140,18 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
       if (ratio < t->ratio_min) t->ratio_min = ratio;
     }
     if (run->verbose > 2) {
-      const fk_dm_burst_t *bb = fk_dm_last_burst(dm);
-      double a = (double)bb->amp_sum / run->cfg.amp_reps;
-      double v = (double)bb->noise_sum / (63.0 * run->cfg.amp_reps);
-      printf("# burst %d: peak %lld freq est %d A %.1f sigma2 %.1f snr %.2f marker %d\n", b,
-             (long long)bb->peak_sample, bb->freq_est, a, v, a * a / v, bb->marker_rep);
+      printf("# burst %d: freq %.5f (theta %.0f) ppm %.1f level %.3f start %.2f\n", b, wave.freq,
+             wave.freq * 4194304.0, wave.ppm, wave.level, wave.start);
+      for (int e = 0; e < ends; e++) {
+        double a = (double)ended[e].amp_sum / run->cfg.amp_reps;
+        double v = (double)ended[e].noise_sum / (63.0 * run->cfg.amp_reps);
+        printf("#   detection: cross %lld peak %lld theta %d A %.1f sigma2 %.1f snr %.2f marker %d"
+               " end %d\n",
+               (long long)ended[e].cross_sample, (long long)ended[e].peak_sample,
+               ended[e].freq_est, a, v, v > 0.0 ? a * a / v : 0.0, ended[e].marker_rep,
+               ended[e].end);
+      }
     }
-    t->false_detects += counters.false_detects;
     int got = beats == n && last_seen;
     if (!got) {
       t->missed++;

@@ -64,6 +64,9 @@ struct fk_dm {
   int64_t cross;
   int64_t peak;
   int64_t peak_power;
+  int64_t peak_before;
+  int64_t peak_after;
+  int64_t last_power;
   int64_t peak_s_re, peak_s_im;
   int peak_c_re, peak_c_im;
 
@@ -353,7 +356,14 @@ static void start_tracking(fk_dm_t *dm) {
 
   dm->tracking = 1;
   dm->state = FK_DM_ACQUIRE;
-  dm->tau = (dm->peak + START_OFFSET) << NCO_FRAC;
+  /* a quarter sample toward the larger neighbour of the peak */
+  int quarter = 0;
+  if (3 * dm->peak_after - dm->peak_before > 2 * dm->peak_power) {
+    quarter = 1;
+  } else if (3 * dm->peak_before - dm->peak_after > 2 * dm->peak_power) {
+    quarter = -1;
+  }
+  dm->tau = ((dm->peak + START_OFFSET) << NCO_FRAC) + quarter * ((int64_t)1 << (NCO_FRAC - 2));
   dm->nu = 0;
   dm->phase = (uint32_t)phase & PHASE_MASK;
   dm->freq = freq;
@@ -375,6 +385,7 @@ static void start_tracking(fk_dm_t *dm) {
   b->cross_sample = dm->cross;
   b->peak_sample = dm->peak;
   b->peak_power = dm->peak_power;
+  b->peak_quarter = quarter;
   b->freq_est = theta;
   b->init_phase = (int)dm->phase;
   b->sum_mag = mag_s;
@@ -612,22 +623,23 @@ int fk_dm_sample(fk_dm_t *dm, int in_i, int in_q) {
       dm->counters.detects++;
       events |= FK_DM_EV_DETECT;
     }
-    if (dm->peak_active) {
-      int64_t power = det->s_re * det->s_re + det->s_im * det->s_im;
-      if (power > dm->peak_power) {
-        dm->peak_power = power;
-        dm->peak = n;
-        dm->peak_s_re = det->s_re;
-        dm->peak_s_im = det->s_im;
-        dm->peak_c_re = det->c_re;
-        dm->peak_c_im = det->c_im;
-      }
-      if (n == dm->cross + PHASES - 1) {
-        dm->peak_active = 0;
-        start_tracking(dm);
-      }
+    int64_t power = det->s_re * det->s_re + det->s_im * det->s_im;
+    if (dm->peak_active && n <= dm->cross + PHASES - 1 && power > dm->peak_power) {
+      dm->peak_power = power;
+      dm->peak = n;
+      dm->peak_before = dm->last_power;
+      dm->peak_s_re = det->s_re;
+      dm->peak_s_im = det->s_im;
+      dm->peak_c_re = det->c_re;
+      dm->peak_c_im = det->c_im;
+    }
+    if (dm->peak_active && n == dm->peak + 1) dm->peak_after = power;
+    if (dm->peak_active && n == dm->cross + PHASES) {
+      dm->peak_active = 0;
+      start_tracking(dm);
     }
   }
+  dm->last_power = dm->det.s_re * dm->det.s_re + dm->det.s_im * dm->det.s_im;
 
   /* chip strobe once the half-chip sample's last input is in */
   if (dm->tracking && (dm->tau >> NCO_FRAC) + 3 == n) events |= chip_strobe(dm);

@@ -106,6 +106,7 @@ typedef struct {
   int64_t cross_sample;
   int64_t peak_sample;
   int64_t peak_power;
+  int peak_quarter;
   int freq_est;
   int init_phase;
   int64_t sum_mag;
