@@ -6,8 +6,9 @@ receives and its arithmetic bit for bit. The C model (``model/fk_dm_model.c``)
 implements it directly, and the RTL must produce the same detector values,
 correlations, decisions, NCO words, loop states and metrics for every input
 sample. Integers are two's complement. ``x >> s`` is an arithmetic shift right,
-which rounds toward minus infinity, and sat_w(x) clamps x to the range of a
-w-bit signed integer. Products and sums are exact unless a rule truncates them.
+which rounds toward minus infinity, and sat_w(x) clamps x to
+-(2^(w-1) - 1) to 2^(w-1) - 1. The clamp is symmetric so that a sign change
+(by p, the cover or a Hadamard row) never needs another bit. Products and sums are exact unless a rule truncates them.
 
 The demodulator finds a burst by the differential correlation of its repeated
 preamble, takes the timing phase, the frequency offset and the carrier phase
@@ -74,7 +75,7 @@ Parameters and formats
        theta / 2^22 cycles a chip
    * - AMPLITUDE (status)
      - A_q, 22 bits unsigned
-   * - NOISE (status)
+   * - NOISE_SUM (status)
      - S_v >> 10, 32 bits unsigned
    * - GAIN (status)
      - G_q, 16 bits unsigned
@@ -184,7 +185,7 @@ gives:
 * psi, the angle of C_(n*) (full circle).
 
 theta is the phase that the carrier turns through in 64 chips, so the carrier
-NCO's frequency word is F = 4 theta. The range +/-2^15 of theta is +/-0.78 % of
+NCO's frequency word is F = sat_18(4 theta). The range +/-2^15 of theta is +/-0.78 % of
 the chip rate. theta is reported as FREQ_EST.
 
 The first correlator chip is chip 0 of repetition r = 0 (the first PULL-IN

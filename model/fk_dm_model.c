@@ -114,9 +114,10 @@ static int64_t clamp64(int64_t value, int64_t low, int64_t high) {
   return value < low ? low : (value > high ? high : value);
 }
 
+/* symmetric, so that negating a clamped value never overflows */
 static int sat_bits(int64_t value, int bits) {
   int64_t high = ((int64_t)1 << (bits - 1)) - 1;
-  return (int)clamp64(value, -high - 1, high);
+  return (int)clamp64(value, -high, high);
 }
 
 static void tables_init(void) {
@@ -347,7 +348,7 @@ static void start_tracking(fk_dm_t *dm) {
   int64_t mag_s, mag_c;
   fk_dm_cordic(dm->peak_s_re, dm->peak_s_im, 0, &theta, &mag_s);
   fk_dm_cordic(dm->peak_c_re, dm->peak_c_im, 0, &psi, &mag_c);
-  int freq = theta * 4;
+  int freq = sat_bits((int64_t)theta * 4, 18);
   /* chip 0 of the first PULL-IN repetition is 160.5 chips after the middle of the peak window */
   int64_t phase = (int64_t)psi * 256 + (int64_t)freq * 128 + (int64_t)freq * 32 + asr(freq, 1);
   uint64_t scale = mag_s > 0 ? ((uint64_t)dm->cfg.det_reps << 30) / (uint64_t)mag_s
@@ -581,8 +582,8 @@ static int chip_strobe(fk_dm_t *dm) {
   if (!dm->tracking) return events;
   update_t *q = &dm->queued;
   if (q->valid) {
-    dm->nu = (int)clamp64(dm->nu + q->nu, -RATE_MAX - 1, RATE_MAX);
-    dm->freq = (int)clamp64(dm->freq + q->freq, -FREQ_MAX - 1, FREQ_MAX);
+    dm->nu = (int)clamp64(dm->nu + q->nu, -RATE_MAX, RATE_MAX);
+    dm->freq = (int)clamp64(dm->freq + q->freq, -FREQ_MAX, FREQ_MAX);
     dm->tau += q->tau;
     dm->phase = (dm->phase + (uint32_t)q->phase) & PHASE_MASK;
     if (q->end >= 0) {
