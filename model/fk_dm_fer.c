@@ -25,6 +25,7 @@ typedef struct {
   double level_low;
   double level_high;
   int gap;
+  int corners;
   fk_dm_config_t cfg;
   int verbose;
 } run_t;
@@ -81,6 +82,11 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     wave.freq = (2.0 * uniform(&key) - 1.0) * run->freq_max;
     wave.phase = 2.0 * PI * uniform(&key);
     wave.ppm = (2.0 * uniform(&key) - 1.0) * run->ppm_max;
+    if (run->corners) {
+      /* both offsets at the ends of their ranges, signs at random */
+      wave.freq = wave.freq < 0.0 ? -run->freq_max : run->freq_max;
+      wave.ppm = wave.ppm < 0.0 ? -run->ppm_max : run->ppm_max;
+    }
     wave.start = run->gap + 2.0 * FK_DM_CHIPS * uniform(&key);
     wave.level = run->level_low * pow(run->level_high / run->level_low, uniform(&key));
     wave.reps = reps;
@@ -259,7 +265,8 @@ static void usage(void) {
   fprintf(stderr,
           "usage: dmfer --code FILE --ebn0 START:STEP:STOP|LIST [--frames N] [--imax N]\n"
           "             [--seed N] [--freq MAX] [--ppm MAX] [--level LOW:HIGH] [--gap N]\n"
-          "             [--thresh N] [--reps R] [--gain INDEX:MANT:SHIFT] [--verbose 0|1]\n"
+          "             [--thresh N] [--reps R] [--gain INDEX:MANT:SHIFT] [--corners 0|1]\n"
+          "             [--verbose 0|1|2|3]\n"
           "       dmfer --noise SAMPLES [--thresh N] [--seed N]\n");
   exit(2);
 }
@@ -316,6 +323,8 @@ int main(int argc, char **argv) {
       }
       run.cfg.gain_mant[index] = mant;
       run.cfg.gain_shift[index] = shift;
+    } else if (!strcmp(opt, "--corners")) {
+      run.corners = atoi(val);
     } else if (!strcmp(opt, "--noise")) {
       noise = atoll(val);
     } else if (!strcmp(opt, "--verbose")) {
@@ -352,8 +361,9 @@ int main(int argc, char **argv) {
   printf("# code %s: N %d, rate %.4f, imax %d, R %d, threshold %d, seed %llu\n", path, run.n,
          fk_chan_rate(run.code), run.imax, run.cfg.pre_reps, run.cfg.thresh,
          (unsigned long long)run.seed);
-  printf("# offsets: frequency within +-%g of the chip rate, clock within +-%g ppm, level %g to %g\n",
-         run.freq_max, run.ppm_max, run.level_low, run.level_high);
+  printf("# offsets: frequency %s +-%g of the chip rate, clock %s +-%g ppm, level %g to %g\n",
+         run.corners ? "at" : "within", run.freq_max, run.corners ? "at" : "within", run.ppm_max,
+         run.level_low, run.level_high);
   printf("# %7s %8s %8s %11s %11s %8s %8s %8s %8s %10s %8s %8s %8s\n", "ebn0_db", "ecn0_db",
          "bursts", "fer_chain", "fer_ideal", "missed", "false", "marker", "extra", "ser_chain",
          "a_sigma", "sd", "min");
