@@ -5,10 +5,11 @@ This chapter defines the waveform that the burst demodulator ``fk_demod``
 receives and its arithmetic bit for bit. The C model (``model/fk_dm_model.c``)
 implements it directly, and the RTL must produce the same detector values,
 correlations, decisions, NCO words, loop states and metrics for every input
-sample. Integers are two's complement. ``x >> s`` is an arithmetic shift right,
-which rounds toward minus infinity, and sat_w(x) clamps x to
+sample. Integers are two's complement. ``x >> s`` is an arithmetic shift
+right, which rounds toward minus infinity, and sat_w(x) clamps x to
 -(2^(w-1) - 1) to 2^(w-1) - 1. The clamp is symmetric so that a sign change
-(by p, the cover or a Hadamard row) never needs another bit. Products and sums are exact unless a rule truncates them.
+(by p, the cover or a Hadamard row) never needs another bit. Products and sums
+are exact unless a rule truncates them.
 
 The demodulator finds a burst by the differential correlation of its repeated
 preamble, takes the timing phase, the frequency offset and the carrier phase
@@ -118,8 +119,10 @@ sample n + 7 is taken:
 
     y_n = sat_10((sum over k = -7 to 7 of h(k) x_(n + k) + 256) >> 9)
 
-for the real and the imaginary part alike. Input samples before the first one
-after a restart count as zero. The gain is chosen so that noise alone at the
+for the real and the imaginary part alike. The taps are
+h(k) = round(127 g(k/2) / g(0)) for the unit-energy pulse g, and those beyond
+3.5 chips round to zero. Input samples before the first one after a restart
+count as zero. The gain is chosen so that noise alone at the
 lowest input level gives y an RMS of about 29 LSB in each part, and a burst at
 +10 dB and the highest level stays below the clamp.
 
@@ -185,8 +188,8 @@ gives:
 * psi, the angle of C_(n*) (full circle).
 
 theta is the phase that the carrier turns through in 64 chips, so the carrier
-NCO's frequency word is F = sat_18(4 theta). The range +/-2^15 of theta is +/-0.78 % of
-the chip rate. theta is reported as FREQ_EST.
+NCO's frequency word is F = sat_18(4 theta). The range +/-2^15 of theta is
++/-0.78 % of the chip rate. theta is reported as FREQ_EST.
 
 The first correlator chip is chip 0 of repetition r = 0 (the first PULL-IN
 repetition). Its on-time point is filtered sample n* + 258 moved by a quarter
@@ -250,8 +253,8 @@ Carrier NCO and derotation
 
 The carrier NCO holds a 24-bit phase for chip 0 of each repetition and steps by
 F each chip. The on-time sample of chip k is derotated by the phase of the
-chip, the half-chip sample by that phase plus F >> 1. A phase q selects table
-entry i = q >> 14 of
+chip, the half-chip sample by that phase plus F >> 1. A phase v selects table
+entry i = v >> 14 of
 
     COS(i) = floor(2047 cos(2 pi i / 1024) + 0.5),  SIN(i) = COS((i - 256) mod 1024)
 
