@@ -646,3 +646,67 @@ int fk_dm_sample(fk_dm_t *dm, int in_i, int in_q) {
   if (dm->tracking && (dm->tau >> NCO_FRAC) + 3 == n) events |= chip_strobe(dm);
   return events;
 }
+
+int64_t fk_dm_symbol_field(const fk_dm_t *dm, int field, int index) {
+  const fk_dm_symbol_t *sym = &dm->sym;
+  int row = index & (FK_DM_CHIPS - 1);
+  switch (field) {
+    case FK_DM_SYM_STROBE: return sym->strobe_sample;
+    case FK_DM_SYM_STATE: return sym->state;
+    case FK_DM_SYM_REP: return sym->rep;
+    case FK_DM_SYM_SYMBOL: return sym->symbol;
+    case FK_DM_SYM_CORR_RE: return sym->corr_re[row];
+    case FK_DM_SYM_CORR_IM: return sym->corr_im[row];
+    case FK_DM_SYM_WINNER: return sym->winner;
+    case FK_DM_SYM_PHASE_ERROR: return sym->phase_error;
+    case FK_DM_SYM_TIMING_X: return sym->timing_x;
+    case FK_DM_SYM_TIMING_ERROR: return sym->timing_error;
+    case FK_DM_SYM_TAU: return sym->tau;
+    case FK_DM_SYM_NU: return sym->nu;
+    case FK_DM_SYM_PHASE: return sym->phase;
+    case FK_DM_SYM_FREQ: return sym->freq;
+    case FK_DM_SYM_BEAT: return sym->beat;
+    case FK_DM_SYM_LAST: return sym->last;
+    case FK_DM_SYM_SLOT: return sym->slot;
+    case FK_DM_SYM_METRIC: return sym->metric[row];
+    default: return 0;
+  }
+}
+
+int64_t fk_dm_burst_field(const fk_dm_t *dm, int field) {
+  const fk_dm_burst_t *b = &dm->burst;
+  switch (field) {
+    case FK_DM_BURST_CROSS: return b->cross_sample;
+    case FK_DM_BURST_PEAK: return b->peak_sample;
+    case FK_DM_BURST_QUARTER: return b->peak_quarter;
+    case FK_DM_BURST_FREQ_EST: return b->freq_est;
+    case FK_DM_BURST_INIT_PHASE: return b->init_phase;
+    case FK_DM_BURST_SUM_MAG: return b->sum_mag;
+    case FK_DM_BURST_TIMING_SCALE: return b->timing_scale;
+    case FK_DM_BURST_AMP_RE: return b->amp_re;
+    case FK_DM_BURST_AMP_IM: return b->amp_im;
+    case FK_DM_BURST_AMPLITUDE: return b->amp_sum;
+    case FK_DM_BURST_NOISE_SUM: return (int64_t)b->noise_sum;
+    case FK_DM_BURST_SIGNAL_OK: return b->signal_ok;
+    case FK_DM_BURST_GAIN: return b->gain;
+    case FK_DM_BURST_MARKER_REP: return b->marker_rep;
+    case FK_DM_BURST_END: return b->end;
+    case FK_DM_BURST_END_SAMPLE: return b->end_sample;
+    default: return 0;
+  }
+}
+
+void fk_dm_config_set(fk_dm_config_t *cfg, int field, int value) {
+  int *plain[] = {&cfg->thresh,    &cfg->pre_reps,   &cfg->det_reps, &cfg->pull_reps,
+                  &cfg->amp_reps,  &cfg->burst_syms, &cfg->code_slot};
+  if (field >= 0 && field < 7) {
+    *plain[field] = value;
+  } else if (field >= 7 && field < 7 + 2 * FK_DM_GAINS) {
+    int g = (field - 7) / 2;
+    if ((field - 7) & 1) {
+      cfg->gain_shift[g] = value;
+    } else {
+      cfg->gain_mant[g] = value;
+    }
+  }
+}

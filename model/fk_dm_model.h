@@ -164,6 +164,51 @@ typedef struct {
 } fk_dm_detect_t;
 void fk_dm_detector(const fk_dm_t *dm, fk_dm_detect_t *out);
 
+/* scalar access for DPI callers, which cannot take the structs above */
+enum {
+  FK_DM_SYM_STROBE,
+  FK_DM_SYM_STATE,
+  FK_DM_SYM_REP,
+  FK_DM_SYM_SYMBOL,
+  FK_DM_SYM_CORR_RE, /* index = row */
+  FK_DM_SYM_CORR_IM,
+  FK_DM_SYM_WINNER,
+  FK_DM_SYM_PHASE_ERROR,
+  FK_DM_SYM_TIMING_X,
+  FK_DM_SYM_TIMING_ERROR,
+  FK_DM_SYM_TAU,
+  FK_DM_SYM_NU,
+  FK_DM_SYM_PHASE,
+  FK_DM_SYM_FREQ,
+  FK_DM_SYM_BEAT,
+  FK_DM_SYM_LAST,
+  FK_DM_SYM_SLOT,
+  FK_DM_SYM_METRIC /* index = row */
+};
+enum {
+  FK_DM_BURST_CROSS,
+  FK_DM_BURST_PEAK,
+  FK_DM_BURST_QUARTER,
+  FK_DM_BURST_FREQ_EST,
+  FK_DM_BURST_INIT_PHASE,
+  FK_DM_BURST_SUM_MAG,
+  FK_DM_BURST_TIMING_SCALE,
+  FK_DM_BURST_AMP_RE,
+  FK_DM_BURST_AMP_IM,
+  FK_DM_BURST_AMPLITUDE,
+  FK_DM_BURST_NOISE_SUM,
+  FK_DM_BURST_SIGNAL_OK,
+  FK_DM_BURST_GAIN,
+  FK_DM_BURST_MARKER_REP,
+  FK_DM_BURST_END,
+  FK_DM_BURST_END_SAMPLE
+};
+int64_t fk_dm_symbol_field(const fk_dm_t *dm, int field, int index);
+int64_t fk_dm_burst_field(const fk_dm_t *dm, int field);
+
+/* fields 0 to 6 in the order of fk_dm_config_t, then gain g as 7 + 2 g (mantissa), 8 + 2 g (shift) */
+void fk_dm_config_set(fk_dm_config_t *cfg, int field, int value);
+
 /* constant tables and the shared arithmetic */
 int fk_dm_preamble_chip(int k);
 /* cover chip of payload chip n (counted from the first payload chip) */

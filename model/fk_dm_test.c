@@ -37,6 +37,8 @@ typedef struct {
 } result_t;
 
 static result_t result;
+static long field_mismatches;
+static long field_checks;
 
 static void run_stream(const fk_dm_config_t *cfg, const int16_t *in_i, const int16_t *in_q,
                        int64_t count, result_t *r) {
@@ -46,6 +48,13 @@ static void run_stream(const fk_dm_config_t *cfg, const int16_t *in_i, const int
     int events = fk_dm_sample(dm, in_i[m], in_q[m]);
     if (events & FK_DM_EV_SYMBOL) {
       const fk_dm_symbol_t *sym = fk_dm_last_symbol(dm);
+      for (int a = 0; a < FK_DM_CHIPS; a++) {
+        field_mismatches += fk_dm_symbol_field(dm, FK_DM_SYM_CORR_RE, a) != sym->corr_re[a] ||
+                            fk_dm_symbol_field(dm, FK_DM_SYM_METRIC, a) != sym->metric[a];
+      }
+      field_mismatches += fk_dm_symbol_field(dm, FK_DM_SYM_TAU, 0) != sym->tau ||
+                          fk_dm_symbol_field(dm, FK_DM_SYM_WINNER, 0) != sym->winner;
+      field_checks++;
       if (sym->beat && r->beats < BEATS_CAP) {
         r->winner[r->beats] = sym->winner;
         r->symbol[r->beats] = sym->symbol;
@@ -389,6 +398,11 @@ int main(int argc, char **argv) {
   test_back_to_back();
   test_chain(code);
   test_noise();
+  char detail[64];
+  snprintf(detail, sizeof(detail), "%ld mismatches in %ld records", field_mismatches,
+           field_checks);
+  check(field_checks > 0 && field_mismatches == 0, "scalar record access matches the records",
+        detail);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
