@@ -1,0 +1,351 @@
+module fk_dm_corr_tb;
+
+  import fk_dm_pkg::*;
+
+  localparam int CHIP_MAX = 1023;
+  localparam int ERROR_PRINTS = 20;
+  localparam int TIMEOUT_CYCLES = 400;
+
+  import "DPI-C" function void fk_dm_fht(
+    input  int in_re [CHIPS],
+    input  int in_im [CHIPS],
+    output int out_re[CHIPS],
+    output int out_im[CHIPS]
+  );
+  import "DPI-C" function int fk_dm_preamble_chip(input int k);
+  import "DPI-C" function void fk_dm_corr_cover(
+    input  int restart,
+    output int chips  [CHIPS]
+  );
+
+  typedef struct {
+    string name;
+    dm_symbol_kind_e kind;
+    int index;
+    bit last;
+    bit code_slot;
+    int despread[CHIPS];
+    int on_re[CHIPS];
+    int on_im[CHIPS];
+    int half_re[CHIPS];
+    int half_im[CHIPS];
+    int short_chip;
+    int stall_chip;
+    int stall;
+    int winner;
+  } symbol_t;
+
+  logic clk;
+  logic rst_n;
+  dm_chip_t chip_s14;
+  dm_symbol_info_t symbol_info;
+  dm_winner_t winner_c15;
+  dm_symbol_t symbol_c7;
+  rows_t rows_c7;
+  dm_timing_sum_t timing_sum_c23;
+
+  fk_dm_corr u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .carrier_corr_chip_s14     (chip_s14),
+      .ctrl_corr_symbol          (symbol_info),
+      .decide_corr_winner_c15    (winner_c15),
+      .corr_all_symbol_c7        (symbol_c7),
+      .corr_all_rows_c7          (rows_c7),
+      .corr_decide_timing_sum_c23(timing_sum_c23)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  symbol_t plan[$];
+  symbol_t started[$];
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+  typedef longint unsigned word_t;
+  word_t rng_state;
+
+  // xorshift64*
+  function automatic int draw(int range);
+    word_t mixed;
+    rng_state = rng_state ^ (rng_state >> 12);
+    rng_state = rng_state ^ (rng_state << 25);
+    rng_state = rng_state ^ (rng_state >> 27);
+    mixed = rng_state * 64'h2545f4914f6cdd1d;
+    return int'((mixed >> 32) % word_t'(range));
+  endfunction
+
+  function automatic int draw_chip();
+    case (draw(
+        8
+    ))
+      0: return CHIP_MAX;
+      1: return -CHIP_MAX;
+      default: return draw(2 * CHIP_MAX + 1) - CHIP_MAX;
+    endcase
+  endfunction
+
+  function automatic void fail(string name, string what);
+    failed++;
+    if (failed <= ERROR_PRINTS) begin
+      $display("FAIL %s: %s", name, what);
+    end
+  endfunction
+
+  // chips: 0 random, 1 despread to +full scale, 2 to -full scale, 3 all zero
+  function automatic void add_symbol(string name, dm_symbol_kind_e kind, int index, bit last,
+                                     bit code_slot, int fill);
+    symbol_t s;
+    int cover_chips[CHIPS];
+    s.name = name;
+    s.kind = kind;
+    s.index = index;
+    s.last = last;
+    s.code_slot = code_slot;
+    if (kind == SYMBOL_PAYLOAD) begin
+      fk_dm_corr_cover(index == 0 ? 1 : 0, cover_chips);
+      s.despread = cover_chips;
+    end else begin
+      for (int k = 0; k < CHIPS; k++) begin
+        s.despread[k] = fk_dm_preamble_chip(k);
+      end
+    end
+    for (int k = 0; k < CHIPS; k++) begin
+      case (fill)
+        1: begin
+          s.on_re[k]   = CHIP_MAX * s.despread[k];
+          s.on_im[k]   = -CHIP_MAX * s.despread[k];
+          s.half_re[k] = CHIP_MAX * ((k % 2 == 0) ? 1 : -1);
+          s.half_im[k] = -CHIP_MAX * ((k % 2 == 0) ? 1 : -1);
+        end
+        2: begin
+          s.on_re[k]   = -CHIP_MAX * s.despread[k];
+          s.on_im[k]   = CHIP_MAX * s.despread[k];
+          s.half_re[k] = CHIP_MAX;
+          s.half_im[k] = -CHIP_MAX;
+        end
+        3: begin
+          s.on_re[k]   = 0;
+          s.on_im[k]   = 0;
+          s.half_re[k] = 0;
+          s.half_im[k] = 0;
+        end
+        default: begin
+          s.on_re[k]   = draw_chip();
+          s.on_im[k]   = draw_chip();
+          s.half_re[k] = draw_chip();
+          s.half_im[k] = draw_chip();
+        end
+      endcase
+    end
+    // one short chip gap gives a 127-cycle symbol
+    s.short_chip = (draw(4) == 0) ? -1 : 1 + draw(CHIPS - 1);
+    s.stall_chip = draw(CHIPS);
+    s.stall = (draw(6) == 0) ? 1 + draw(60) : 0;
+    case (draw(
+        6
+    ))
+      0: s.winner = 0;
+      1: s.winner = ROWS - 1;
+      default: s.winner = draw(ROWS);
+    endcase
+    plan.push_back(s);
+  endfunction
+
+  function automatic void add_burst(string name, int pull, int estimate, int marker, int payload,
+                                    bit code_slot, bit extremes);
+    for (int r = 0; r < pull; r++) begin
+      add_symbol($sformatf("%s pull-in %0d", name, r), SYMBOL_PULL_IN, 0, 0, code_slot,
+                 extremes ? 1 + r % 3 : 0);
+    end
+    for (int r = 0; r < estimate; r++) begin
+      add_symbol($sformatf("%s estimate %0d", name, r), SYMBOL_ESTIMATE, 0, 0, code_slot, 0);
+    end
+    for (int r = 0; r < marker; r++) begin
+      add_symbol($sformatf("%s marker %0d", name, r), SYMBOL_MARKER, 0, 0, code_slot, 0);
+    end
+    for (int j = 0; j < payload; j++) begin
+      add_symbol($sformatf("%s payload %0d", name, j), SYMBOL_PAYLOAD, j, j == payload - 1,
+                 code_slot, (extremes && j < 3) ? 1 + j : 0);
+    end
+  endfunction
+
+  // expected correlations and half-chip sum by the model's transform
+  function automatic void check_rows(symbol_t s);
+    int u_re[CHIPS];
+    int u_im[CHIPS];
+    int c_re[CHIPS];
+    int c_im[CHIPS];
+    string what;
+    for (int k = 0; k < CHIPS; k++) begin
+      u_re[k] = s.despread[k] * s.on_re[k];
+      u_im[k] = s.despread[k] * s.on_im[k];
+    end
+    fk_dm_fht(u_re, u_im, c_re, c_im);
+    what = "";
+    for (int a = 0; a < ROWS; a++) begin
+      if (int'(rows_c7[a].i) != c_re[a] || int'(rows_c7[a].q) != c_im[a]) begin
+        what = {
+          what,
+          $sformatf(" row %0d (%0d %0d)/(%0d %0d)", a, rows_c7[a].i, rows_c7[a].q, c_re[a], c_im[a])
+        };
+      end
+    end
+    if (symbol_c7.info.kind != s.kind || int'(symbol_c7.info.index) != s.index
+        || symbol_c7.info.last != s.last || symbol_c7.info.code_slot != s.code_slot) begin
+      what = {what, " symbol information"};
+    end
+    if (what != "") begin
+      fail(s.name, what);
+    end else begin
+      passed++;
+    end
+  endfunction
+
+  // L - E is the winner's row of the transform of the despread differences h_k - h_(k-1)
+  // with h_63 left out, which the model sums chip by chip
+  function automatic void check_timing_sum(symbol_t s);
+    int g_re[CHIPS];
+    int g_im[CHIPS];
+    int l_re[CHIPS];
+    int l_im[CHIPS];
+    timing_sum_iq_t value;
+    int sum_re;
+    int sum_im;
+    for (int k = 0; k < CHIPS; k++) begin
+      g_re[k] = s.despread[k] * ((k < CHIPS - 1 ? s.half_re[k] : 0) - (k > 0 ? s.half_re[k-1] : 0));
+      g_im[k] = s.despread[k] * ((k < CHIPS - 1 ? s.half_im[k] : 0) - (k > 0 ? s.half_im[k-1] : 0));
+    end
+    fk_dm_fht(g_re, g_im, l_re, l_im);
+    value  = timing_sum_c23.sum;
+    sum_re = int'(value.i);
+    sum_im = int'(value.q);
+    if (sum_re != l_re[s.winner] || sum_im != l_im[s.winner]) begin
+      fail($sformatf("%s winner %0d", s.name, s.winner), $sformatf(
+           "timing sum (%0d %0d)/(%0d %0d)", sum_re, sum_im, l_re[s.winner], l_im[s.winner]));
+    end else begin
+      passed++;
+    end
+  endfunction
+
+  // the symbol started at c0 and its schedule
+  symbol_t current;
+  bit have_current = 0;
+  longint c0_cycle = -1;
+  longint last_c0 = -1;
+  int shortest = 1 << 30;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      cycle++;
+      if (rst_n && have_current) begin
+        longint since;
+        since = cycle - c0_cycle;
+        winner_c15 = '0;
+        if (since == longint'(WINNER_CYCLE)) begin
+          winner_c15 = '{valid: 1'b1, row: row_t'(current.winner)};
+        end
+        if (symbol_c7.valid) begin
+          if (since != longint'(ROWS_VALID_CYCLE)) begin
+            fail(current.name, $sformatf("rows valid at c%0d", since));
+          end
+          check_rows(current);
+        end
+        if (timing_sum_c23.valid) begin
+          if (since != longint'(WINNER_CYCLE) + 8) begin
+            fail(current.name, $sformatf("timing sum valid at c%0d", since));
+          end
+          check_timing_sum(current);
+        end
+      end
+      if (rst_n && u_dut.start_c0) begin
+        if (started.size() == 0) begin
+          fail("start", "symbol start without a symbol");
+        end else begin
+          current = started.pop_front();
+          have_current = 1;
+          if (last_c0 >= 0 && cycle - last_c0 < longint'(shortest)) begin
+            shortest = int'(cycle - last_c0);
+          end
+          last_c0  = cycle;
+          c0_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic send_symbol(symbol_t s);
+    for (int k = 0; k < CHIPS; k++) begin
+      if (k == s.stall_chip && s.stall > 0) begin
+        chip_s14 = '0;
+        repeat (s.stall) @(negedge clk);
+      end
+      chip_s14 = '{
+          valid: 1'b1,
+          sample : sample_index_t'(draw(1 << SAMPLE_INDEX_W)),
+          chip: CHIP_INDEX_W'(k),
+          on_time: '{i: CHIP_W'(s.on_re[k]), q: CHIP_W'(s.on_im[k])},
+          half: '{i: CHIP_W'(s.half_re[k]), q: CHIP_W'(s.half_im[k])}
+      };
+      if (k == CHIPS - 1) begin
+        symbol_info = '{
+            kind: s.kind,
+            index: burst_syms_t'(s.index),
+            last: s.last,
+            code_slot: s.code_slot
+        };
+        started.push_back(s);
+      end
+      @(negedge clk);
+      if (k + 1 != s.short_chip) begin
+        chip_s14 = '0;
+        @(negedge clk);
+      end
+    end
+    chip_s14 = '0;
+  endtask
+
+  initial begin
+    int seed;
+    int symbols;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    rng_state = 64'h9e3779b97f4a7c15 ^ word_t'(seed);
+    rst_n = 1'b0;
+    chip_s14 = '0;
+    symbol_info = '0;
+    winner_c15 = '0;
+
+    add_burst("burst 0", 6, 8, 3, 40, 1'b0, 1'b1);
+    add_burst("burst 1", 1, 1, 2, 1008, 1'b1, 1'b0);
+    add_burst("burst 2", 3, 2, 2, 5, 1'b0, 1'b1);
+    add_burst("burst 3", 15, 15, 17, 20, 1'b1, 1'b0);
+    symbols = plan.size();
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    while (plan.size() > 0) begin
+      send_symbol(plan.pop_front());
+    end
+    repeat (TIMEOUT_CYCLES) @(negedge clk);
+    if (started.size() != 0) begin
+      fail("end", $sformatf("%0d symbols never started", started.size()));
+    end
+    if (shortest != SYMBOL_CYCLES_MIN) begin
+      fail("end", $sformatf("shortest symbol %0d cycles, expected %0d", shortest, SYMBOL_CYCLES_MIN
+           ));
+    end
+    $display("fk_dm_corr: %0d symbols, shortest %0d cycles, rows and sums by c%0d", symbols,
+             shortest, WINNER_CYCLE + 8);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "fk_dm_corr unit test failed");
+    end
+    $finish;
+  end
+
+endmodule

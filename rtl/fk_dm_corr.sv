@@ -1,0 +1,224 @@
+module fk_dm_corr
+  import fk_dm_pkg::*;
+(
+    input  logic            clk,
+    input  logic            rst_n,
+    input  dm_chip_t        carrier_corr_chip_s14,
+    input  dm_symbol_info_t ctrl_corr_symbol,
+    input  dm_winner_t      decide_corr_winner_c15,
+    output dm_symbol_t      corr_all_symbol_c7,
+    output rows_t           corr_all_rows_c7,
+    output dm_timing_sum_t  corr_decide_timing_sum_c23
+);
+
+  localparam int unsigned CYCLE_W = 7;
+  localparam int unsigned STAGES = ROW_W;
+  localparam int unsigned SUM_CHIPS = ROWS_PER_CYCLE;
+  localparam int unsigned SUM_FIRST = WINNER_CYCLE;
+  localparam int unsigned SUM_LAST = SUM_FIRST + CHIPS / SUM_CHIPS - 1;
+  localparam int unsigned COVER_FIRST = SUM_LAST + 1;
+  localparam int unsigned COVER_LAST = COVER_FIRST + CHIPS - 1;
+  localparam logic [COVER_LEN-1:0] COVER_SEED = '1;
+
+  typedef logic [CYCLE_W-1:0] cycle_t;
+
+  function automatic rows_t butterfly(rows_t x);
+    rows_t y;
+    for (int i = 0; i < ROWS / 2; i++) begin
+      y[i].i = x[2*i].i + x[2*i+1].i;
+      y[i].q = x[2*i].q + x[2*i+1].q;
+      y[i+ROWS/2].i = x[2*i].i - x[2*i+1].i;
+      y[i+ROWS/2].q = x[2*i].q - x[2*i+1].q;
+    end
+    return y;
+  endfunction
+
+  // chip buffers
+  logic fill_bank_q;
+  chip_block_t [1:0] on_time_q;
+  chip_block_t [1:0] half_q;
+  chip_block_t on_time_hold;
+  chip_block_t half_hold;
+
+  // symbol schedule
+  logic start_c0;
+  cycle_t cycle_q;
+  dm_symbol_info_t info_q;
+  logic [CHIPS-1:0] despread_negative;
+  logic [CHIPS-1:0] despread_negative_q;
+
+  // transform
+  rows_t transform_load;
+  rows_t transform_q;
+
+  // timing error sum
+  row_t timing_row_q;
+  row_t timing_row;
+  logic [2:0] timing_group;
+  timing_sum_iq_t timing_step;
+  timing_sum_iq_t timing_sum_q;
+  logic timing_valid_q;
+
+  // cover generator
+  logic [COVER_LEN-1:0] lfsr_q;
+  logic [COVER_LEN-1:0] lfsr_now;
+  logic [CHIPS-1:0] cover_negative_q;
+  logic cover_step;
+
+  // chip write and swap
+  always_ff @(posedge clk) begin
+    if (carrier_corr_chip_s14.valid) begin
+      on_time_q[fill_bank_q][carrier_corr_chip_s14.chip] <= carrier_corr_chip_s14.on_time;
+      half_q[fill_bank_q][carrier_corr_chip_s14.chip] <= carrier_corr_chip_s14.half;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_bank_q <= 1'b0;
+      start_c0 <= 1'b0;
+    end else begin
+      start_c0 <= carrier_corr_chip_s14.valid && (carrier_corr_chip_s14.chip == '1);
+      if (carrier_corr_chip_s14.valid && (carrier_corr_chip_s14.chip == '1)) begin
+        fill_bank_q <= ~fill_bank_q;
+      end
+    end
+  end
+
+  // the sample number is for the monitors only
+  logic unused_chip;
+  assign unused_chip = ^carrier_corr_chip_s14.sample;
+
+  assign on_time_hold = on_time_q[~fill_bank_q];
+  assign half_hold = half_q[~fill_bank_q];
+
+  // cycle count from c0, idle at zero
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else if (start_c0) begin
+      cycle_q <= cycle_t'(1);
+    end else if (cycle_q == cycle_t'(COVER_LAST)) begin
+      cycle_q <= '0;
+    end else if (cycle_q != '0) begin
+      cycle_q <= cycle_q + cycle_t'(1);
+    end
+  end
+
+  // despreading at c0
+  assign despread_negative = (ctrl_corr_symbol.kind == SYMBOL_PAYLOAD) ?
+      cover_negative_q : PREAMBLE_NEGATIVE;
+
+  always_comb begin
+    for (int k = 0; k < CHIPS; k++) begin
+      logic signed [ROW_VALUE_W-1:0] chip_i;
+      logic signed [ROW_VALUE_W-1:0] chip_q;
+      chip_i = ROW_VALUE_W'(on_time_hold[k].i);
+      chip_q = ROW_VALUE_W'(on_time_hold[k].q);
+      transform_load[k].i = despread_negative[k] ? -chip_i : chip_i;
+      transform_load[k].q = despread_negative[k] ? -chip_q : chip_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_c0) begin
+      info_q <= ctrl_corr_symbol;
+      despread_negative_q <= despread_negative;
+    end
+  end
+
+  // six butterfly stages in c1 to c6
+  always_ff @(posedge clk) begin
+    if (start_c0) begin
+      transform_q <= transform_load;
+    end else if (cycle_q != '0 && cycle_q <= cycle_t'(STAGES)) begin
+      transform_q <= butterfly(transform_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_all_symbol_c7.valid <= 1'b0;
+    end else begin
+      corr_all_symbol_c7.valid <= cycle_q == cycle_t'(STAGES);
+    end
+  end
+
+  assign corr_all_symbol_c7.info = info_q;
+  assign corr_all_rows_c7 = transform_q;
+
+  // timing error sum, eight chips a cycle in c15 to c22
+  always_ff @(posedge clk) begin
+    if (decide_corr_winner_c15.valid) begin
+      timing_row_q <= decide_corr_winner_c15.row;
+    end
+  end
+
+  assign timing_row = (cycle_q == cycle_t'(SUM_FIRST)) ? decide_corr_winner_c15.row : timing_row_q;
+  assign timing_group = 3'(cycle_q - cycle_t'(SUM_FIRST));
+
+  // (w_k - w_(k+1)) is 0 or +/-2, and chip 63 has no successor
+  always_comb begin
+    timing_step.i = '0;
+    timing_step.q = '0;
+    for (int j = 0; j < SUM_CHIPS; j++) begin
+      logic [CHIP_INDEX_W-1:0] chip;
+      logic [CHIP_INDEX_W-1:0] chip_next;
+      logic negative_here;
+      logic negative_next;
+      chip = {timing_group, 3'(j)};
+      chip_next = chip + 1'b1;
+      negative_here = hadamard_negative(timing_row, chip) ^ despread_negative_q[chip];
+      negative_next = hadamard_negative(timing_row, chip_next) ^ despread_negative_q[chip_next];
+      if (chip != '1 && negative_here != negative_next) begin
+        if (negative_here) begin
+          timing_step.i = timing_step.i - 2 * TIMING_SUM_W'(half_hold[chip].i);
+          timing_step.q = timing_step.q - 2 * TIMING_SUM_W'(half_hold[chip].q);
+        end else begin
+          timing_step.i = timing_step.i + 2 * TIMING_SUM_W'(half_hold[chip].i);
+          timing_step.q = timing_step.q + 2 * TIMING_SUM_W'(half_hold[chip].q);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cycle_q == cycle_t'(SUM_FIRST)) begin
+      timing_sum_q <= timing_step;
+    end else if (cycle_q > cycle_t'(SUM_FIRST) && cycle_q <= cycle_t'(SUM_LAST)) begin
+      timing_sum_q.i <= timing_sum_q.i + timing_step.i;
+      timing_sum_q.q <= timing_sum_q.q + timing_step.q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_valid_q <= 1'b0;
+    end else begin
+      timing_valid_q <= cycle_q == cycle_t'(SUM_LAST);
+    end
+  end
+
+  assign corr_decide_timing_sum_c23.valid = timing_valid_q;
+  assign corr_decide_timing_sum_c23.sum = timing_sum_q;
+
+  // cover of the next symbol in c23 to c86, from the seed unless this one is payload
+  assign cover_step = cycle_q >= cycle_t'(COVER_FIRST) && cycle_q <= cycle_t'(COVER_LAST);
+  assign lfsr_now = (cycle_q == cycle_t'(COVER_FIRST) && info_q.kind != SYMBOL_PAYLOAD) ?
+      COVER_SEED : lfsr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr_q <= COVER_SEED;
+    end else if (cover_step) begin
+      lfsr_q <= {lfsr_now[0] ^ lfsr_now[COVER_TAP], lfsr_now[COVER_LEN-1:1]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cover_step) begin
+      cover_negative_q <= {lfsr_now[0], cover_negative_q[CHIPS-1:1]};
+    end
+  end
+
+endmodule
