@@ -4,7 +4,7 @@ DM_UNIT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 DM_UNIT_ROOT := $(abspath $(DM_UNIT_DIR)/../../..)
 DM_UNIT_BUILD ?= $(DM_UNIT_ROOT)/build/dm_unit
 DM_UNIT_SEED ?= 11
-DM_UNIT_UNITS := corr
+DM_UNIT_UNITS := corr decide
 
 DM_UNIT_CC ?= gcc
 DM_UNIT_CFLAGS ?= -std=c11 -O2 -fPIC -Wall -Wextra -Werror
@@ -14,10 +14,13 @@ DM_UNIT_JOBS ?= 2
 
 DM_UNIT_PKG := $(DM_UNIT_ROOT)/rtl/fk_dm_pkg.sv
 DM_UNIT_WRAP := $(DM_UNIT_ROOT)/rtl/wrap/fk_ram_1r1w.sv
-DM_UNIT_MODEL := $(addprefix $(DM_UNIT_ROOT)/model/,fk_dm_model.c fk_dm_model.h)
+DM_UNIT_MODEL := $(addprefix $(DM_UNIT_ROOT)/model/,fk_dm_model.c fk_dm_model.h fk_dm_wave.c \
+	fk_dm_wave.h)
 
 # sources of each unit, its checker and testbench
-dm_unit_rtl = $(DM_UNIT_PKG) $(DM_UNIT_WRAP) $(DM_UNIT_ROOT)/rtl/fk_dm_$(1).sv
+DM_UNIT_PARTS_decide := fk_dm_cordic.sv fk_dm_divider.sv
+dm_unit_rtl = $(DM_UNIT_PKG) $(DM_UNIT_WRAP) $(addprefix $(DM_UNIT_ROOT)/rtl/,$(DM_UNIT_PARTS_$(1)) \
+	fk_dm_$(1).sv)
 dm_unit_check = $(DM_UNIT_ROOT)/rtl/check/fk_dm_$(1)_check.sv
 dm_unit_tb = $(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_$(1)_tb.sv
 dm_unit_dpi = $(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_$(1)_dpi.c
