@@ -7,8 +7,9 @@ the samples into chip strobes, one a chip and about one every two clocks, each
 carrying the on-time sample and the half-chip sample after it. Carrier
 derotation and the chip buffers work on strobes. Everything after the chip
 buffers runs once a symbol of 64 chips, clocked and time-shared, and must be
-done with a symbol within 127 clocks, because at one sample a clock and a chip
-clock 100 ppm fast a symbol lasts 127.99 clocks.
+done with a symbol within 127 clocks. At one sample a clock a symbol lasts
+about 128 clocks, and the sample clock offset and the timing loop's steps can
+shorten it to 127.4 (see Symbol schedule).
 
 Per-sample and per-chip logic is a pipeline that moves on every clock and
 carries a valid bit. Only the delay lines of samples and chips advance on a
