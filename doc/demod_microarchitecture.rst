@@ -161,7 +161,9 @@ rounding, so it equals the product that entered the sum K_det repetitions
 earlier. Neither memory is reset. The detector counts the filtered samples
 since the restart and reads the phase memory as zero while the count is below
 128, and the ring as zero while it is below 128 K_det. The threshold test is
-enabled from sample 128 (K_det + 1).
+enabled from sample 128 (K_det + 1). That count saturates at 2,048, while the
+ring and phase addresses and the 16-bit sample numbers that the units pass
+come from a counter that wraps.
 
 The first crossing in SEARCH, at sample k_0, is the detection. It opens a peak
 window of 128 samples, the crossing sample included, which keeps the first
