@@ -157,7 +157,7 @@ search. A burst then passes through these states, which STATUS.STATE shows:
        test.
    * - 5
      - MARKER
-     - waits for the start-of-frame marker.
+     - waits for the start-of-frame marker at tracking gains.
    * - 6
      - PAYLOAD
      - demodulates N symbols at tracking gains and emits one beat for each.
@@ -249,22 +249,22 @@ unmapped address returns zero with PSLVERR.
      - TIMING_ACQ
      - RW
      - 0x110A0407
-     - Timing loop gains in PULL_IN, ESTIMATE and MARKER (see below).
+     - Timing loop gains in PULL_IN and ESTIMATE (see below).
    * - 0x028
      - TIMING_TRK
      - RW
-     - 0x110C0709
-     - Timing loop gains in PAYLOAD.
+     - 0x110C0609
+     - Timing loop gains in MARKER and PAYLOAD.
    * - 0x02C
      - CARRIER_ACQ
      - RW
      - 0x0E0D0405
-     - Carrier loop gains in PULL_IN, ESTIMATE and MARKER.
+     - Carrier loop gains in PULL_IN and ESTIMATE.
    * - 0x030
      - CARRIER_TRK
      - RW
-     - 0x110A070D
-     - Carrier loop gains in PAYLOAD.
+     - 0x0F0A060D
+     - Carrier loop gains in MARKER and PAYLOAD.
    * - 0x040
      - STATUS
      - RO

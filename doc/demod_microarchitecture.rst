@@ -167,13 +167,14 @@ come from a counter that wraps.
 
 The first crossing in SEARCH, at sample k_0, is the detection. It opens a peak
 window of 128 samples, the crossing sample included, which keeps the first
-sample of the largest power S_re^2 + S_im^2, the power of the sample before it
-and, one sample later, the power of the sample after it. The quarter step q of
-the algorithm chapter needs that last power even for a peak at the window's
-last sample, so the detector issues ``detect_all_peak_s15`` with the sample
-after the window (k_0 + 128). It carries the peak's sample number k*, q, S_(k*)
-and the unrounded c_(k*). The detector keeps running through every burst, and
-the control only listens to it in SEARCH and ACQUIRE.
+sample k* of the largest power S_re^2 + S_im^2, the power of the sample before
+it and, one sample later, the power of the sample after it. From these three
+the detector forms the quarter step q of the algorithm chapter by the sample
+after the window. The estimates are taken one repetition after the peak, so
+the detector watches for sample k* + 128, at most k_0 + 255, and issues
+``detect_all_peak_s15`` with it. The event carries k*, q, and S and the
+unrounded c of sample k* + 128. The detector keeps running through every
+burst, and the control only listens to it in SEARCH and ACQUIRE.
 
 Timing and carrier recovery
 ---------------------------
@@ -183,7 +184,7 @@ unit, which starts its NCO at k* + 258 + q / 4 samples with a zero rate. The
 correlation c_(k*) ends its window at k*, so the following repetitions start at
 k* + 2, k* + 130 and k* + 258, and the third is the first of PULL_IN. ACQUIRE's
 jobs (two CORDIC runs and a division) take about 60 cycles, and the first
-strobe comes at least 132 samples after the event.
+strobe comes at least 132 samples after the event at k* + 128.
 
 The interpolation instant of the half-chip sample is exactly one sample after
 the on-time instant, so both use one mu. A filtered sample m produces a
@@ -316,10 +317,10 @@ The CORDIC is iterative, 16 micro-rotations at one a cycle after a half-plane
 fold, which is kept for the full circle or dropped for the folded angle. It
 has four jobs, taken in a fixed order so that none waits:
 
-* In ACQUIRE the angle and magnitude of S_(k*), then the angle of c_(k*),
-  from which the unit forms the carrier NCO's frequency word and initial
-  phase. The sequential divider, one quotient bit a cycle, turns the magnitude
-  of S_(k*) into the timing scale while the CORDIC works on c_(k*).
+* In ACQUIRE the angle and magnitude of S, then the angle of c, both of
+  sample k* + 128, from which the unit forms the carrier NCO's frequency word
+  and initial phase. The sequential divider, one quotient bit a cycle, turns
+  the magnitude of S into the timing scale while the CORDIC works on c.
 * From PULL_IN on, the phase error of every repetition and symbol in c15 to
   c32, the full angle in PULL_IN and ESTIMATE and the folded one later.
 * After the last ESTIMATE repetition, the magnitude of Z, the complex sum of
@@ -463,7 +464,7 @@ change only between bursts or on an APB write.
    * - ``detect_all_peak_s15``
      - ``dm_peak_t``
      - detect, ctrl and decide
-     - The sample after the peak window, with k*, q, S_(k*) and c_(k*).
+     - Sample k* + 128, with k*, q, and S and c of that sample.
    * - ``ctrl_timing_start``
      - ``dm_timing_start_t``
      - ctrl, timing

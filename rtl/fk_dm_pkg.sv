@@ -87,9 +87,9 @@ package fk_dm_pkg;
   localparam int unsigned AMP_REPS_DEFAULT = 8;
   localparam int unsigned THRESH_DEFAULT = 2800;
   localparam logic [APB_DATA_W-1:0] TIMING_ACQ_DEFAULT = 32'h110A_0407;
-  localparam logic [APB_DATA_W-1:0] TIMING_TRK_DEFAULT = 32'h110C_0709;
+  localparam logic [APB_DATA_W-1:0] TIMING_TRK_DEFAULT = 32'h110C_0609;
   localparam logic [APB_DATA_W-1:0] CARRIER_ACQ_DEFAULT = 32'h0E0D_0405;
-  localparam logic [APB_DATA_W-1:0] CARRIER_TRK_DEFAULT = 32'h110A_070D;
+  localparam logic [APB_DATA_W-1:0] CARRIER_TRK_DEFAULT = 32'h0F0A_060D;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h464B_0240;
 
   // waveform constants of the algorithm chapter
@@ -357,7 +357,7 @@ package fk_dm_pkg;
     timing_sum_iq_t sum;
   } dm_timing_sum_t;
 
-  // error of one symbol, tracking gains in PAYLOAD
+  // error of one symbol, tracking gains from MARKER on
   typedef struct packed {
     logic valid;
     logic tracking;
