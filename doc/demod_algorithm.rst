@@ -181,11 +181,14 @@ is taken at the crossing sample n_0 and holds until the burst ends.
 Acquisition
 -----------
 
-At filtered sample n_0 + 128, after the peak window, the CORDIC (see CORDIC)
-gives:
+The estimates are taken one repetition after the peak, at filtered sample
+n* + 128, where the sum at the same phase holds one more repetition. A
+crossing often comes while the sum is still filling, and the sum at the peak
+alone once gave a frequency error of 0.6 rad a repetition. The CORDIC (see
+CORDIC) gives:
 
-* theta, the angle of S_(n*) (full circle), and its magnitude M_S;
-* psi, the angle of C_(n*) (full circle).
+* theta, the angle of S_(n* + 128) (full circle), and its magnitude M_S;
+* psi, the angle of C_(n* + 128) (full circle).
 
 theta is the phase that the carrier turns through in 64 chips, so the carrier
 NCO's frequency word is F = sat_18(4 theta). The range +/-2^15 of theta is
@@ -201,14 +204,13 @@ values of Re(S)^2 + Im(S)^2 at n* - 1, n* and n* + 1:
     otherwise q = 0
 
 which is a parabola through the three values with its vertex beyond a quarter
-sample. P_+ may come from the sample after the peak window, so ACQUIRE starts
-from n_0 + 128. Without the quarter step a noisy choice between two
+sample. Without the quarter step a noisy choice between two
 neighbours left up to 0.8 samples of timing error, and the pull-in lost
 enough amplitude to fail the signal test. The carrier phase refers to
-n* + 258, 160.5 chips after the middle of the peak's window, so the carrier
-NCO starts at
+n* + 258, 96.5 chips after the middle of the window of C_(n* + 128), so the
+carrier NCO starts at
 
-    phase_0 = (256 psi + 128 F + 32 F + (F >> 1)) mod 2^24
+    phase_0 = (256 psi + 64 F + 32 F + (F >> 1)) mod 2^24
 
 The timing NCO starts at tau = (n* + 258) 2^24 + q 2^22 and nu = 0. The
 timing scale is
@@ -305,8 +307,9 @@ and about 3,300 for one sample of timing error at any signal level.
 Loop filters
 ------------
 
-Each loop is proportional and integral. Repetitions before PAYLOAD use the
-acquisition gains, payload symbols the tracking gains. With gain m / 2^s the
+Each loop is proportional and integral. PULL-IN and ESTIMATE repetitions use
+the acquisition gains, MARKER repetitions and payload symbols the tracking
+gains. With gain m / 2^s the
 updates of one repetition are
 
     dtau   = clamp((m_tp 4096 e_t) >> s_tp, -2^23, 2^23)
@@ -331,22 +334,27 @@ have stepped from chip 63 of repetition r + 1 to chip 0 of r + 2:
      - Tracking m, s
    * - Timing Kp
      - 7, 4
-     - 9, 7
+     - 9, 6
    * - Timing Ki
      - 10, 17
      - 12, 17
    * - Carrier Kp
-     - 5, 4
-     - 13, 7
+     - 8, 4
+     - 13, 6
    * - Carrier Ki
-     - 13, 14
-     - 10, 17
+     - 13, 13
+     - 10, 15
 
 In loop terms the acquisition gains correct about 0.35 of a timing error and
-0.31 of a phase error each repetition, the tracking gains 0.06 and 0.10. The
+0.5 of a phase error each repetition, and add 0.1 of the phase error to the
+phase step of a repetition. The tracking gains are 0.1, 0.2 and 0.02. The
 timing integral gain is kept small in acquisition, because a larger one let the
 pull-in from a quarter-chip error overshoot the rate, and the drift of
-+/-100 ppm is only 0.0064 samples a repetition.
++/-100 ppm is only 0.0064 samples a repetition. The carrier tracking gains
+start with MARKER, so that the frequency word settles before the payload. With
+acquisition gains up to the payload, the frequency left a residual of about
+0.03 rad a symbol that made some payloads slip by half a cycle for hundreds of
+symbols.
 
 Burst sequence
 --------------
@@ -375,7 +383,7 @@ every 64 chip strobes.
      - loops as before, sums Z and S_v
    * - MARKER
      - r = P + K_a to the marker
-     - loops with folded phase error, marker test
+     - tracking gains, folded phase error, marker test
    * - PAYLOAD
      - N symbols after the marker
      - tracking gains, decisions, metrics
@@ -521,7 +529,9 @@ Model programs
      - Bursts of the code ``DMFER_CODE`` (``codes/r075.json``) with a random
        codeword, carrier phase, timing phase, frequency offset within
        +/-0.4 % of the chip rate, clock offset within +/-100 ppm and level
-       between 1/16 and 1/4 (log-uniform), R = 32, through the model and the
+       between 1/16 and 1/4 (log-uniform), R = 32, after 1,600 to 1,728
+       samples of noise (the detector is armed after 1,152), through the model
+       and the
        gf64 decoder model at Imax 8, beside the decoder on ideal metrics of the
        same codeword. ``EBN0`` and ``FRAMES`` select the points and bursts a
        point. It reports both FERs, missed bursts, false detections, marker

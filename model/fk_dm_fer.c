@@ -26,6 +26,7 @@ typedef struct {
   double level_high;
   int gap;
   int corners;
+  int first;
   fk_dm_config_t cfg;
   int verbose;
 } run_t;
@@ -72,7 +73,7 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
   memset(t, 0, sizeof(*t));
   t->ratio_min = 1e9;
 
-  for (int b = 0; b < run->bursts; b++) {
+  for (int b = run->first; b < run->bursts; b++) {
     uint64_t key = mix(mix(run->seed) ^ ((uint64_t)point << 40) ^ (uint64_t)b);
     fk_chan_random_codeword(run->code, (int)(key & 0x7fffffff), x);
 
@@ -126,6 +127,13 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
       if (beats < n && !last_seen) {
         memcpy(chan + beats * 64, sym->metric, sizeof(int) * 64);
         t->symbol_errors += sym->winner != x[beats];
+        if (run->verbose > 3) {
+          double at = (double)sym->tau / (double)(1 << 24);
+          double want = fk_dm_wave_chip_time(&wave, (reps + 2 + beats) * FK_DM_CHIPS);
+          printf("#   symbol %4d %s timing %+.3f nu %6d freq %7d phase error %6d\n", beats,
+                 sym->winner == x[beats] ? "right" : "wrong", at - want, sym->nu, sym->freq,
+                 sym->phase_error);
+        }
         beats++;
       } else {
         t->noise_beats++;
@@ -266,7 +274,7 @@ static void usage(void) {
           "usage: dmfer --code FILE --ebn0 START:STEP:STOP|LIST [--frames N] [--imax N]\n"
           "             [--seed N] [--freq MAX] [--ppm MAX] [--level LOW:HIGH] [--gap N]\n"
           "             [--thresh N] [--reps R] [--gain INDEX:MANT:SHIFT] [--corners 0|1]\n"
-          "             [--verbose 0|1|2|3]\n"
+          "             [--first BURST] [--verbose 0 to 4]\n"
           "       dmfer --noise SAMPLES [--thresh N] [--seed N]\n");
   exit(2);
 }
@@ -285,7 +293,7 @@ int main(int argc, char **argv) {
   run.ppm_max = 100.0;
   run.level_low = 1.0 / 16.0;
   run.level_high = 1.0 / 4.0;
-  run.gap = 600;
+  run.gap = 1600;
   fk_dm_default_config(&run.cfg);
 
   for (int i = 1; i < argc; i++) {
@@ -323,6 +331,8 @@ int main(int argc, char **argv) {
       }
       run.cfg.gain_mant[index] = mant;
       run.cfg.gain_shift[index] = shift;
+    } else if (!strcmp(opt, "--first")) {
+      run.first = atoi(val);
     } else if (!strcmp(opt, "--corners")) {
       run.corners = atoi(val);
     } else if (!strcmp(opt, "--noise")) {

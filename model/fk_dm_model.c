@@ -235,8 +235,8 @@ void fk_dm_default_config(fk_dm_config_t *cfg) {
   cfg->amp_reps = FK_DM_AMP_REPS_DEFAULT;
   cfg->burst_syms = FK_DM_SYMS_MAX;
   cfg->code_slot = 0;
-  static const int mant[FK_DM_GAINS] = {7, 10, 9, 12, 5, 13, 13, 10};
-  static const int shift[FK_DM_GAINS] = {4, 17, 7, 17, 4, 14, 7, 17};
+  static const int mant[FK_DM_GAINS] = {7, 10, 9, 12, 8, 13, 13, 10};
+  static const int shift[FK_DM_GAINS] = {4, 17, 6, 17, 4, 13, 6, 15};
   for (int g = 0; g < FK_DM_GAINS; g++) {
     cfg->gain_mant[g] = mant[g];
     cfg->gain_shift[g] = shift[g];
@@ -349,8 +349,8 @@ static void start_tracking(fk_dm_t *dm) {
   fk_dm_cordic(dm->peak_s_re, dm->peak_s_im, 0, &theta, &mag_s);
   fk_dm_cordic(dm->peak_c_re, dm->peak_c_im, 0, &psi, &mag_c);
   int freq = sat_bits((int64_t)theta * 4, 18);
-  /* chip 0 of the first PULL-IN repetition is 160.5 chips after the middle of the peak window */
-  int64_t phase = (int64_t)psi * 256 + (int64_t)freq * 128 + (int64_t)freq * 32 + asr(freq, 1);
+  /* chip 0 of the first PULL-IN repetition is 96.5 chips after the middle of the window */
+  int64_t phase = (int64_t)psi * 256 + (int64_t)freq * 64 + (int64_t)freq * 32 + asr(freq, 1);
   uint64_t scale = mag_s > 0 ? ((uint64_t)dm->cfg.det_reps << 30) / (uint64_t)mag_s
                              : (1u << TIMING_SCALE_BITS) - 1u;
   if (scale > (1u << TIMING_SCALE_BITS) - 1u) scale = (1u << TIMING_SCALE_BITS) - 1u;
@@ -460,7 +460,7 @@ static int finish_rep(fk_dm_t *dm) {
       sat_bits(asr(sym->timing_x * (int64_t)dm->timing_scale, TIMING_SHIFT), 16);
 
   /* loop filters */
-  int base = payload ? 2 : 0;
+  int base = state == FK_DM_PULL_IN || state == FK_DM_ESTIMATE ? 0 : 2;
   const int *m = cfg->gain_mant;
   const int *s = cfg->gain_shift;
   int64_t e_tau = (int64_t)sym->timing_error * 4096;
@@ -629,14 +629,16 @@ int fk_dm_sample(fk_dm_t *dm, int in_i, int in_q) {
       dm->peak_power = power;
       dm->peak = n;
       dm->peak_before = dm->last_power;
+    }
+    if (dm->peak_active && n == dm->peak + 1) dm->peak_after = power;
+
+    /* estimates from the same phase one repetition on, when the sum holds one more term */
+    if (dm->peak_active && n == dm->peak + PHASES) {
+      dm->peak_active = 0;
       dm->peak_s_re = det->s_re;
       dm->peak_s_im = det->s_im;
       dm->peak_c_re = det->c_re;
       dm->peak_c_im = det->c_im;
-    }
-    if (dm->peak_active && n == dm->peak + 1) dm->peak_after = power;
-    if (dm->peak_active && n == dm->cross + PHASES) {
-      dm->peak_active = 0;
       start_tracking(dm);
     }
   }
