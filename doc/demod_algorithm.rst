@@ -339,15 +339,17 @@ have stepped from chip 63 of repetition r + 1 to chip 0 of r + 2:
      - 10, 17
      - 12, 17
    * - Carrier Kp
-     - 8, 4
+     - 5, 4
      - 13, 6
    * - Carrier Ki
-     - 13, 13
+     - 13, 14
      - 10, 15
 
 In loop terms the acquisition gains correct about 0.35 of a timing error and
-0.5 of a phase error each repetition, and add 0.1 of the phase error to the
-phase step of a repetition. The tracking gains are 0.1, 0.2 and 0.02. The
+0.31 of a phase error each repetition, and add 0.05 of the phase error to the
+phase step of a repetition. The tracking gains are 0.1, 0.2 and 0.02. Carrier
+acquisition gains of 0.5 and 0.1 lowered the mean A / sigma at the signal test
+and caused marker errors at Eb/N0 1.2 dB. The
 timing integral gain is kept small in acquisition, because a larger one let the
 pull-in from a quarter-chip error overshoot the rate, and the drift of
 +/-100 ppm is only 0.0064 samples a repetition. The carrier tracking gains

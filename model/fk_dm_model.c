@@ -235,8 +235,8 @@ void fk_dm_default_config(fk_dm_config_t *cfg) {
   cfg->amp_reps = FK_DM_AMP_REPS_DEFAULT;
   cfg->burst_syms = FK_DM_SYMS_MAX;
   cfg->code_slot = 0;
-  static const int mant[FK_DM_GAINS] = {7, 10, 9, 12, 8, 13, 13, 10};
-  static const int shift[FK_DM_GAINS] = {4, 17, 6, 17, 4, 13, 6, 15};
+  static const int mant[FK_DM_GAINS] = {7, 10, 9, 12, 5, 13, 13, 10};
+  static const int shift[FK_DM_GAINS] = {4, 17, 6, 17, 4, 14, 6, 15};
   for (int g = 0; g < FK_DM_GAINS; g++) {
     cfg->gain_mant[g] = mant[g];
     cfg->gain_shift[g] = shift[g];
