@@ -54,6 +54,7 @@ module fk_dm_decide
   logic start_c7;
   dm_symbol_kind_e kind_q;
   logic payload;
+  logic tracking;
 
   // argmax
   logic [2:0] argmax_group;
@@ -158,6 +159,7 @@ module fk_dm_decide
   end
 
   assign payload = kind_q == SYMBOL_PAYLOAD;
+  assign tracking = kind_q == SYMBOL_MARKER || payload;
 
   // argmax of Re c(a), eight rows a cycle in c7 to c14, the lowest row on a tie
   assign argmax_group = start_c7 ? 3'd0 : 3'(cycle_q - cycle_t'(ROWS_VALID_CYCLE));
@@ -245,7 +247,7 @@ module fk_dm_decide
 
   always_ff @(posedge clk) begin
     if (timing_valid_q[1]) begin
-      timing_error_q.tracking <= payload;
+      timing_error_q.tracking <= tracking;
       if (int'(timing_scaled) > int'(ERROR_MAX)) begin
         timing_error_q.value <= LOOP_ERROR_W'(ERROR_MAX);
       end else if (int'(timing_scaled) < -int'(ERROR_MAX)) begin
@@ -262,7 +264,7 @@ module fk_dm_decide
 
   // phase error, CORDIC in c15 to c32
   assign decide_carrier_error_c33.valid = cordic_done && cordic_job_q == JOB_PHASE;
-  assign decide_carrier_error_c33.tracking = payload;
+  assign decide_carrier_error_c33.tracking = tracking;
   assign decide_carrier_error_c33.value = cordic_angle;
 
   // Z and the noise sum over the ESTIMATE repetitions
@@ -356,7 +358,7 @@ module fk_dm_decide
       cordic_y = SUM_W'(peak_q.corr.q);
     end else if (cycle_q == cycle_t'(WINNER_CYCLE)) begin
       cordic_start = 1'b1;
-      cordic_folded = kind_q == SYMBOL_MARKER || payload;
+      cordic_folded = tracking;
       cordic_x = SUM_W'(payload ? best_re_q : corr_all_rows_c7[0].i);
       cordic_y = SUM_W'(payload ? best_im_q : corr_all_rows_c7[0].q);
     end else if (cycle_q == cycle_t'(Z_START) && last_estimate_q) begin
@@ -480,7 +482,7 @@ module fk_dm_decide
     end
   end
 
-  // F = sat_18(4 theta), and the phase of chip 0 is 160.5 chips of F past psi
+  // F = sat_18(4 theta), and the phase of chip 0 is 96.5 chips of F past psi
   always_comb begin
     logic signed [CARRIER_FREQ_W:0] freq_full;
     freq_full = (CARRIER_FREQ_W + 1)'(theta_q) <<< 2;
@@ -489,7 +491,7 @@ module fk_dm_decide
     end else begin
       freq_word = CARRIER_FREQ_W'(freq_full);
     end
-    phase_start = (CARRIER_PHASE_W'(psi_q) << 8) + (CARRIER_PHASE_W'(freq_word) << 7) +
+    phase_start = (CARRIER_PHASE_W'(psi_q) << 8) + (CARRIER_PHASE_W'(freq_word) << 6) +
         (CARRIER_PHASE_W'(freq_word) << 5) + CARRIER_PHASE_W'(freq_word >>> 1);
   end
 

@@ -291,14 +291,14 @@ module fk_dm_decide_tb;
         expect_equal(s.name, "timing error cycle", longint'(c), longint'(TIMING_ERROR_CYCLE));
         expect_equal(s.name, "e_t", longint'(timing_error_c26.value), longint'(s.timing_error));
         expect_equal(s.name, "timing gain set", longint'(timing_error_c26.tracking),
-                     longint'(s.kind == SYMBOL_PAYLOAD));
+                     longint'(s.kind == SYMBOL_MARKER || s.kind == SYMBOL_PAYLOAD));
       end
       if (carrier_error_c33.valid) begin
         seen_phase = 1;
         expect_equal(s.name, "phase error cycle", longint'(c), longint'(PHASE_ERROR_CYCLE));
         expect_equal(s.name, "e_p", longint'(carrier_error_c33.value), longint'(s.phase_error));
         expect_equal(s.name, "carrier gain set", longint'(carrier_error_c33.tracking),
-                     longint'(s.kind == SYMBOL_PAYLOAD));
+                     longint'(s.kind == SYMBOL_MARKER || s.kind == SYMBOL_PAYLOAD));
       end
       if (estimate.valid) begin
         seen_estimate = 1;
