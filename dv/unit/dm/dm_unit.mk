@@ -4,7 +4,7 @@ DM_UNIT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 DM_UNIT_ROOT := $(abspath $(DM_UNIT_DIR)/../../..)
 DM_UNIT_BUILD ?= $(DM_UNIT_ROOT)/build/dm_unit
 DM_UNIT_SEED ?= 11
-DM_UNIT_UNITS := corr decide
+DM_UNIT_UNITS := corr decide out
 
 DM_UNIT_CC ?= gcc
 DM_UNIT_CFLAGS ?= -std=c11 -O2 -fPIC -Wall -Wextra -Werror
@@ -23,7 +23,6 @@ dm_unit_rtl = $(DM_UNIT_PKG) $(DM_UNIT_WRAP) $(addprefix $(DM_UNIT_ROOT)/rtl/,$(
 	fk_dm_$(1).sv)
 dm_unit_check = $(DM_UNIT_ROOT)/rtl/check/fk_dm_$(1)_check.sv
 dm_unit_tb = $(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_$(1)_tb.sv
-dm_unit_dpi = $(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_$(1)_dpi.c
 
 .PHONY: test-dm-units lint-dm-units
 .PRECIOUS: $(DM_UNIT_BUILD)/%/obj/Vfk_dm_tb $(DM_UNIT_BUILD)/%/dpi.o
@@ -37,15 +36,18 @@ $(DM_UNIT_BUILD)/%/dpi.o: $(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_%_dpi.c $(DM_UNIT_MOD
 	@mkdir -p $(@D)
 	$(DM_UNIT_CC) $(DM_UNIT_CFLAGS) -I$(DM_UNIT_ROOT)/model -c $< -o $@
 
-.SECONDEXPANSION:
-$(DM_UNIT_BUILD)/%/obj/Vfk_dm_tb: $$(call dm_unit_rtl,%) $$(call dm_unit_check,%) \
-		$$(call dm_unit_tb,%) $(DM_UNIT_BUILD)/%/dpi.o $(DM_UNIT_ROOT)/lint/verilator.vlt
-	@mkdir -p $(@D)
-	$(DM_UNIT_VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal \
-		-j $(DM_UNIT_JOBS) --x-assign unique --x-initial unique --top-module fk_dm_$*_tb \
-		-Mdir $(@D) -o Vfk_dm_tb -LDFLAGS -lm $(DM_UNIT_ROOT)/lint/verilator.vlt \
-		$(call dm_unit_rtl,$*) $(call dm_unit_check,$*) $(call dm_unit_tb,$*) \
-		$(DM_UNIT_BUILD)/$*/dpi.o
+define DM_UNIT_BUILD_RULE
+$(DM_UNIT_BUILD)/$(1)/obj/Vfk_dm_tb: $(call dm_unit_rtl,$(1)) $(call dm_unit_check,$(1)) \
+		$(call dm_unit_tb,$(1)) $(DM_UNIT_BUILD)/$(1)/dpi.o $(DM_UNIT_ROOT)/lint/verilator.vlt
+	@mkdir -p $$(@D)
+	$(DM_UNIT_VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall \
+		-j $(DM_UNIT_JOBS) --x-assign unique --x-initial unique --top-module fk_dm_$(1)_tb \
+		-Mdir $$(@D) -o Vfk_dm_tb -LDFLAGS -lm $(DM_UNIT_ROOT)/lint/verilator.vlt \
+		$(call dm_unit_rtl,$(1)) $(call dm_unit_check,$(1)) $(call dm_unit_tb,$(1)) \
+		$(DM_UNIT_BUILD)/$(1)/dpi.o
+endef
+
+$(foreach unit,$(DM_UNIT_UNITS),$(eval $(call DM_UNIT_BUILD_RULE,$(unit))))
 
 test-dm-%: $(DM_UNIT_BUILD)/%/obj/Vfk_dm_tb
 	cd $(DM_UNIT_BUILD)/$* && { ./obj/Vfk_dm_tb +seed=$(DM_UNIT_SEED) \
