@@ -190,7 +190,8 @@ All registers are 32 bits wide at word addresses. An access completes with no
 wait state. PSLVERR is returned, and nothing changes, for an unmapped address,
 a write to a read-only register, a write with a strobe low, a write with a
 nonzero reserved bit and a write refused by the rules below. A read of an
-unmapped address returns zero with PSLVERR.
+unmapped address returns zero with PSLVERR. Bits outside a register's fields
+read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -274,8 +275,9 @@ unmapped address returns zero with PSLVERR.
      - FREQ_EST
      - RO
      - 0
-     - Frequency estimate of the last burst that entered PAYLOAD, in bits
-       15:0, two's complement, in units of 2^-22 cycles a chip.
+     - Frequency estimate of the last burst that entered PAYLOAD, two's
+       complement in bits 15:0 and sign-extended to bit 31, in units of
+       2^-22 cycles a chip.
    * - 0x048
      - AMPLITUDE
      - RO
