@@ -403,9 +403,9 @@ where M_Z is the CORDIC magnitude of Z and 39797 / 2^16 is the inverse CORDIC
 gain. The amplitude is A = A_q / K_a and the noise variance
 sigma^2 = S_v / (63 K_a). The magnitude of the coherent sum is used rather
 than its real part, because the carrier loop is still pulling in the
-frequency during ESTIMATE. With the real part the mean A / sigma at the
-operating point came out about 1 dB low, with a spread that failed about 2e-3
-of the bursts.
+frequency during ESTIMATE. In a short run with the real part (10 bursts at
+1.4 dB) the mean A / sigma was 3.14 against the ideal 3.54, and a normal fit to
+its spread failed about 2e-3 of the bursts at S = 1.75.
 
 Signal test. When the last ESTIMATE repetition is complete the burst passes if
 
@@ -543,3 +543,109 @@ Model programs
        ``--thresh``, ``--reps``, ``--gain INDEX:MANT:SHIFT`` or
        ``--noise SAMPLES`` (noise alone at three levels, with the count of
        samples above several thresholds).
+
+Measured performance
+--------------------
+
+The figures below come from the model at the default configuration. Each row
+gives the make target that produced it. A point of the chain runs has 300
+bursts, far fewer than the 20,000 that the chain-loss and missed-burst targets
+ask for, so these runs show the design working and the size of the loss but do
+not establish the targets.
+
+.. list-table:: Chain runs, random offsets (``make dmfer EBN0=1.2:0.2:2.0 FRAMES=300``)
+   :header-rows: 1
+
+   * - Eb/N0
+     - FER, chain
+     - FER, ideal metrics
+     - Missed
+     - False detections
+     - Marker errors
+     - Symbol error rate
+     - Mean A / sigma
+   * - 1.2 dB
+     - 0.710
+     - 0.293
+     - 1
+     - 0
+     - 1
+     - 0.171
+     - 3.34
+   * - 1.4 dB
+     - 0.170
+     - 0.010
+     - 0
+     - 0
+     - 1
+     - 0.151
+     - 3.41
+   * - 1.6 dB
+     - 0.010
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.131
+     - 3.55
+   * - 1.8 dB
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.115
+     - 3.59
+   * - 2.0 dB
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.101
+     - 3.69
+
+Interpolated on the logarithm of the FER, the chain reaches FER 1e-2 at
+1.60 dB and the decoder on ideal metrics at 1.40 dB, a loss of about 0.2 dB
+against the target of 1.0 dB. No burst was missed at 1.6 dB and above.
+
+.. list-table:: Other runs
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make dmfer EBN0=1.4,1.8 FRAMES=300 DMFER_ARGS="--corners 1"``
+       (frequency offset at +/-0.4 % and clock offset at +/-100 ppm)
+     - 1.4 dB: chain FER 0.203 against 0.003 on ideal metrics, no burst
+       missed, one marker error. 1.8 dB: chain FER 0, no burst missed.
+   * - ``make dmfer EBN0=20 FRAMES=100`` (Ec/N0 +8.5 dB)
+     - Chain FER 0, mean A / sigma 29.7. The decoder on ideal metrics fails
+       every frame at this point, because unscaled metrics of 2 c(a) / N0
+       clamp many rows at 63, which is the case that the cap 43 / A avoids.
+   * - ``make dmfer DMFER_ARGS="--noise 100000000"`` (1e8 samples at each
+       of the levels 1/16, 1/8 and 1/4)
+     - One detection in the 3e8 samples (at level 1/8), which ended as a
+       false detection with no beat. The statistic 64 |S| / E exceeded
+       2500 / 2^16 on 4, 17 and 4 samples at the three levels and
+       3000 / 2^16 on none. The target is at most one false detection in
+       1e7 samples.
+   * - ``make dm-model-test``
+     - 35 passed, 0 failed
+
+Limits
+------
+
+* The signal test cannot hold both of its bounds below 1e-6 at K_a = 8. Noise
+  passes with probability exp(-S^2 K_a / 2), and a burst fails when its
+  measured A / sigma falls below S. Both below 1e-6 need a mean A / sigma of
+  about 3.7 with the spread seen here, while the ideal value at the operating
+  point is 3.54 and the runs measure 3.41 at 1.4 dB with a standard deviation
+  of 0.38. With S = 2 noise passes with probability 1.1e-7, and a normal fit
+  to the runs puts the failures of bursts at 1.4 dB near 1e-4.
+* The marker test takes the first two negative repetitions. Its miss
+  probability is about 2 Q(A / sigma) a burst, 7e-4 at 1.4 dB, and a missed
+  marker starts the payload in the wrong place. The runs above saw one marker
+  error in 300 bursts at 1.2 dB and one at 1.4 dB, more than that estimate.
+* The detector's frequency estimate at the operating point has a spread of
+  about 0.18 rad a repetition. The acquisition loop removes it during PULL-IN
+  and ESTIMATE, and its residual lowers A / sigma at the signal test.
