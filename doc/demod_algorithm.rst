@@ -176,7 +176,8 @@ half a chip and the end of a repetition: the window of C_(n*) ends at the last
 chip of a preamble repetition.
 
 Configuration (R, K_det, P, K_a, THRESH, the gains, BURST_SYMS and CODE_SLOT)
-is taken at the crossing sample n_0 and holds until the burst ends.
+is taken at the crossing sample n_0 and holds until the burst ends. The
+detector's own K_det is the one in force at the last restart.
 
 Acquisition
 -----------
@@ -618,6 +619,10 @@ against the target of 1.0 dB. No burst was missed at 1.6 dB and above.
        (frequency offset at +/-0.4 % and clock offset at +/-100 ppm)
      - 1.4 dB: chain FER 0.203 against 0.003 on ideal metrics, no burst
        missed, one marker error. 1.8 dB: chain FER 0, no burst missed.
+   * - ``make dmfer EBN0=1.6 FRAMES=1000 DMFER_SEED=2``
+     - Chain FER 0.008 against 0.001 on ideal metrics, no burst missed, no
+       false detection, no marker error. Mean A / sigma 3.50, standard
+       deviation 0.39, lowest 2.05 against S = 2.
    * - ``make dmfer EBN0=20 FRAMES=100`` (Ec/N0 +8.5 dB)
      - Chain FER 0, mean A / sigma 29.7. The decoder on ideal metrics fails
        every frame at this point, because unscaled metrics of 2 c(a) / N0

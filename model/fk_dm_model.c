@@ -279,7 +279,7 @@ static int y_at(const fk_dm_t *dm, int64_t index, int imag) {
   return imag ? dm->y_im[index & (Y_RING - 1)] : dm->y_re[index & (Y_RING - 1)];
 }
 
-/* matched filter output centred on input sample inputs - 1 - FK_DM_MF_HALF */
+/* matched filter output centred on the input sample FK_DM_MF_HALF before the newest */
 static void front_end(fk_dm_t *dm, int in_i, int in_q, int *y_re, int *y_im) {
   memmove(dm->x_re, dm->x_re + 1, sizeof(int) * (FK_DM_MF_TAPS - 1));
   memmove(dm->x_im, dm->x_im + 1, sizeof(int) * (FK_DM_MF_TAPS - 1));
