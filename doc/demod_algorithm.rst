@@ -86,7 +86,7 @@ Waveform
 
 Chips are BPSK with values +1 and -1. A burst is R repetitions of the preamble
 p, the marker (two repetitions of -p) and N payload symbols of 64 chips, sent
-back to back. Chip k of payload symbol j carries the code symbol x_j as
+back to back. Chip k of payload symbol j carries the code symbol x_j as ::
 
     d = W(x_j, k) s_(64 j + k)
 
@@ -96,7 +96,7 @@ The cover LFSR restarts at the first payload chip and runs across symbols.
 The first 17 cover chips are -1.
 
 The chip pulse is a root-raised cosine with roll-off 0.35 and unit energy. The
-complex baseband input is
+complex baseband input is ::
 
     r(t) = exp(j (2 pi f t + phi)) sum over i of d_i g(t - i) + n(t)
 
@@ -115,7 +115,7 @@ Front end
 ---------
 
 Filtered sample y_n is centred on input sample n and is computed when input
-sample n + 7 is taken:
+sample n + 7 is taken::
 
     y_n = sat_10((sum over k = -7 to 7 of h(k) x_(n + k) + 256) >> 9)
 
@@ -134,33 +134,33 @@ is counted from 0 after the restart that reset or a rising CTRL enable causes.
 Values at negative indices are zero.
 
 Correlation with the preamble over the 64-chip window that ends at n, with
-taps two samples apart:
+taps two samples apart::
 
     C_n = sum over k = 0 to 63 of p_k y_(n - 126 + 2 k)
     Cq_n = sat_12((C_n + 8) >> 4)
 
-Differential product with the window one repetition (128 samples) earlier:
+Differential product with the window one repetition (128 samples) earlier::
 
     D_n = Cq_n conj(Cq_(n-128))
     Dq_n = (D_n + 8) >> 4
 
 Real and imaginary parts are rounded separately. The sum over the last K_det
-repetitions at the same sample phase is
+repetitions at the same sample phase is ::
 
     S_n = sum over j = 0 to K_det - 1 of Dq_(n - 128 j)
 
 and is kept as S_n = S_(n-128) + Dq_n - Dq_(n - 128 K_det), which is exact
 because every term is an integer. The energy covers the same K_det
-repetitions:
+repetitions::
 
     E_n = sum over k = 0 to 64 K_det - 1 of |y_(n - 2 k)|^2
 
-with |y|^2 = Re(y)^2 + Im(y)^2, kept as E_n = E_(n-2) + |y_n|^2 -
-|y_(n - 128 K_det)|^2. An energy over one repetition alone fell at the end of a
+with abs(y)^2 = Re(y)^2 + Im(y)^2, kept as E_n = E_(n-2) + abs(y_n)^2 -
+abs(y_(n - 128 K_det))^2. An energy over one repetition alone fell at the end of a
 strong burst while the sum still held the payload, and the ratio crossed.
 
-Threshold test. For a noiseless preamble at the right phase 64 |S_n| / E_n is
-1. The test compares that ratio with T = THRESH / 2^16 without a divide:
+Threshold test. For a noiseless preamble at the right phase 64 abs(S_n) / E_n is
+1. The test compares that ratio with T = THRESH / 2^16 without a divide::
 
     M_n = (THRESH E_n) >> 22
     crossing at n when Re(S_n)^2 + Im(S_n)^2 > M_n^2
@@ -197,28 +197,28 @@ NCO's frequency word is F = sat_18(4 theta). The range +/-2^15 of theta is
 
 The first correlator chip is chip 0 of repetition r = 0 (the first PULL-IN
 repetition). Its on-time point is filtered sample n* + 258 moved by a quarter
-sample toward the larger neighbour of the peak. With P_-, P_0 and P_+ the
-values of Re(S)^2 + Im(S)^2 at n* - 1, n* and n* + 1:
+sample toward the larger neighbour of the peak. With P(-1), P(0) and P(+1) the
+values of Re(S)^2 + Im(S)^2 at n* - 1, n* and n* + 1::
 
-    q = +1 if 3 P_+ - P_- > 2 P_0,
-    otherwise q = -1 if 3 P_- - P_+ > 2 P_0,
+    q = +1 if 3 P(+1) - P(-1) > 2 P(0),
+    otherwise q = -1 if 3 P(-1) - P(+1) > 2 P(0),
     otherwise q = 0
 
-which is a parabola through the three values with its vertex beyond a quarter
-sample. Without the quarter step a noisy choice between two
-neighbours left up to 0.8 samples of timing error, and the pull-in lost
-enough amplitude to fail the signal test. The carrier phase refers to
+The tests find whether a parabola through the three values has its vertex
+more than a quarter sample from n*. Without the quarter step a noisy choice
+between two neighbours left up to 0.8 samples of timing error, and the pull-in
+lost enough amplitude to fail the signal test. The carrier phase refers to
 n* + 258, 96.5 chips after the middle of the window of C_(n* + 128), so the
-carrier NCO starts at
+carrier NCO starts at ::
 
     phase_0 = (256 psi + 64 F + 32 F + (F >> 1)) mod 2^24
 
 The timing NCO starts at tau = (n* + 258) 2^24 + q 2^22 and nu = 0. The
-timing scale is
+timing scale is ::
 
     U = min(2^24 - 1, floor(K_det 2^30 / M_S))
 
-and U = 2^24 - 1 when M_S is zero. |S| / K_det estimates the squared
+and U = 2^24 - 1 when M_S is zero. abs(S) / K_det estimates the squared
 amplitude of the correlation, so U normalizes the timing error to the signal
 level (see Timing error).
 
@@ -238,7 +238,7 @@ chip, tau advances by 2 2^24 + nu.
 Both interpolators are cubic Lagrange interpolators in Farrow form on four
 consecutive filtered samples (a, b, c, d). The on-time sample uses
 y_(n_k - 1) to y_(n_k + 2) and the half-chip sample y_(n_k) to y_(n_k + 3).
-For each part:
+For each part::
 
     d1 = -2a - 3b + 6c - d
     d2 = 3a - 6b + 3c
@@ -257,11 +257,11 @@ Carrier NCO and derotation
 The carrier NCO holds a 24-bit phase for chip 0 of each repetition and steps by
 F each chip. The on-time sample of chip k is derotated by the phase of the
 chip, the half-chip sample by that phase plus F >> 1. A phase v selects table
-entry i = v >> 14 of
+entry i = v >> 14 of ::
 
     COS(i) = floor(2047 cos(2 pi i / 1024) + 0.5),  SIN(i) = COS((i - 256) mod 1024)
 
-and the derotated sample z = r exp(-j phase) is
+and the derotated sample z = r exp(-j phase) is ::
 
     Re z = sat_11((Re(r) COS(i) + Im(r) SIN(i) + 1024) >> 11)
     Im z = sat_11((Im(r) COS(i) - Re(r) SIN(i) + 1024) >> 11)
@@ -272,11 +272,11 @@ Symbol correlation and decision
 The 64 derotated on-time samples of a repetition (or symbol) are despread when
 the repetition is complete, so the choice of spreading sequence is made on the
 previous repetition. Repetitions before the payload are despread by p, and
-payload symbol j by s_(64 j) to s_(64 j + 63):
+payload symbol j by s_(64 j) to s_(64 j + 63)::
 
     u_k = cover_k z_k
 
-The 64-point fast Hadamard transform gives
+The 64-point fast Hadamard transform gives ::
 
     c(a) = sum over k of W(a, k) u_k,  a = 0 to 63
 
@@ -294,7 +294,7 @@ inverted repetitions give no phase step. The phase error e_p is 16 bits in
 2^-16 cycle.
 
 Timing error. With d_k = W(w, k) cover_k the chip values of the winning row
-and h_k the derotated half-chip sample after chip k,
+and h_k the derotated half-chip sample after chip k, ::
 
     L - E = sum over k = 0 to 62 of (d_k - d_(k+1)) h_k
     X = Re c(w) Re(L - E) + Im c(w) Im(L - E)
@@ -311,7 +311,7 @@ Loop filters
 Each loop is proportional and integral. PULL-IN and ESTIMATE repetitions use
 the acquisition gains, MARKER repetitions and payload symbols the tracking
 gains. With gain m / 2^s the
-updates of one repetition are
+updates of one repetition are ::
 
     dtau   = clamp((m_tp 4096 e_t) >> s_tp, -2^23, 2^23)
     dnu    = (m_ti 4096 e_t) >> s_ti
@@ -320,7 +320,7 @@ updates of one repetition are
 
 The updates of repetition r take effect at chip 0 of repetition r + 2, because
 the correlation of r is complete only during r + 1. After tau and the phase
-have stepped from chip 63 of repetition r + 1 to chip 0 of r + 2:
+have stepped from chip 63 of repetition r + 1 to chip 0 of r + 2::
 
     nu = sat_16(nu + dnu)
     F = sat_18(F + dF)
@@ -391,12 +391,12 @@ every 64 chip strobes.
      - N symbols after the marker
      - tracking gains, decisions, metrics
 
-Estimate. Over the ESTIMATE repetitions
+Estimate. Over the ESTIMATE repetitions ::
 
     Z = sum of c(0)  (complex)
     S_v = sum of Re c(a)^2 for a = 1 to 63
 
-The magnitude of Z is taken from the CORDIC as
+The magnitude of Z is taken from the CORDIC as ::
 
     A_q = (M_Z 39797) >> 16
 
@@ -408,17 +408,17 @@ frequency during ESTIMATE. In a short run with the real part (10 bursts at
 1.4 dB) the mean A / sigma was 3.14 against the ideal 3.54, and a normal fit to
 its spread failed about 2e-3 of the bursts at S = 1.75.
 
-Signal test. When the last ESTIMATE repetition is complete the burst passes if
+Signal test. When the last ESTIMATE repetition is complete the burst passes if ::
 
     Z is not zero and 63 x 16 (Re(Z)^2 + Im(Z)^2) >= 64 K_a S_v
 
 which is A >= S sigma with S = 2. A failed test is a false detection. For noise
 alone each c(0) is a complex Gaussian value of variance 2 sigma^2 that the
 loops cannot bias, because a repetition's correction takes effect only on
-later repetitions. |Z| / K_a is then Rayleigh distributed and passes with
+later repetitions. abs(Z) / K_a is then Rayleigh distributed and passes with
 probability exp(-S^2 K_a / 2), 1.1e-7 at K_a = 8.
 
-Gain. The metric gain is G_q = min(65535, G_1, G_2) with
+Gain. The metric gain is G_q = min(65535, G_1, G_2) with ::
 
     G_1 = floor(63 A_q 2^20 / S_v)   (not taken when S_v = 0)
     G_2 = floor(43 K_a 2^20 / A_q)   (not taken when A_q = 0)
@@ -446,7 +446,7 @@ found.
 Metrics
 -------
 
-For payload symbol j and row a:
+For payload symbol j and row a::
 
     mu(a) = clamp(((G_q Re c(a) + 2^19) >> 20) + 20, 0, 63)
 
@@ -467,7 +467,7 @@ mode the angle of the vector or of its negation, whichever has x >= 0.
    otherwise x -= y >> i, y += x_old >> i, z -= A_i. x_old is x before the
    step.
 4. The angle is ((z + 8) >> 4) mod 2^16 as a 16-bit signed value, in 2^-16
-   cycle. The magnitude is x >> 4, about 1.6468 |(x, y)|.
+   cycle. The magnitude is x >> 4, about 1.6468 times the length of (x, y).
 
 A_i = round(2^20 atan(2^-i) / (2 pi)): 131072, 77376, 40884, 20753, 10417,
 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5.
@@ -630,7 +630,7 @@ against the target of 1.0 dB. No burst was missed at 1.6 dB and above.
    * - ``make dmfer DMFER_ARGS="--noise 100000000"`` (1e8 samples at each
        of the levels 1/16, 1/8 and 1/4)
      - One detection in the 3e8 samples (at level 1/8), which ended as a
-       false detection with no beat. The statistic 64 |S| / E exceeded
+       false detection with no beat. The statistic 64 abs(S) / E exceeded
        2500 / 2^16 on 4, 17 and 4 samples at the three levels and
        3000 / 2^16 on none. The target is at most one false detection in
        1e7 samples.
