@@ -523,11 +523,12 @@ Model programs
      - Constant tables, FHT, CORDIC, interpolator and derotation; 18 bursts of
        200 symbols at Ec/N0 +10 dB over the corners of frequency, clock offset,
        timing phase and level, every symbol and the payload start checked; two
-       noiseless bursts back to back; two full bursts at Eb/N0 1.4 dB and one at
+       noiseless bursts back to back; a burst at Ec/N0 0 dB after false
+       detections on noise at a third of the threshold; two full bursts at Eb/N0 1.4 dB and one at
        Ec/N0 +10 dB through the gf64 decoder model; 2e6 samples of noise at
        three levels with no detection at the default threshold, and the same
-       at a third of it with every detection ending false and no beat. It
-       ends with ``N passed, N failed``.
+       at a third of it with every detection ending false and no beat; the
+       scalar record access. It ends with ``N passed, N failed``.
    * - ``dmfer``
      - Bursts of the code ``DMFER_CODE`` (``codes/r075.json``) with a random
        codeword, carrier phase, timing phase, frequency offset within
@@ -635,7 +636,7 @@ against the target of 1.0 dB. No burst was missed at 1.6 dB and above.
        3000 / 2^16 on none. The target is at most one false detection in
        1e7 samples.
    * - ``make dm-model-test``
-     - 35 passed, 0 failed
+     - 36 passed, 0 failed
 
 Limits
 ------

@@ -301,6 +301,34 @@ static void test_noise(void) {
   }
 }
 
+static void test_after_false(void) {
+  int data[100];
+  for (int j = 0; j < 100; j++) data[j] = (j * 5 + 3) & 63;
+  fk_dm_wave_t w;
+  wave_default(&w, 100, data);
+  w.ecn0_db = 0.0;
+  w.start = 20000.4;
+  w.freq = 0.001;
+  w.seed = 77;
+  int64_t count = wave_length(&w, 600);
+  int16_t *in_i = malloc(sizeof(int16_t) * count), *in_q = malloc(sizeof(int16_t) * count);
+  fk_dm_wave_samples(&w, count, in_i, in_q);
+  fk_dm_config_t cfg;
+  fk_dm_default_config(&cfg);
+  cfg.burst_syms = 100;
+  cfg.thresh = FK_DM_THRESH_DEFAULT / 3;
+  run_stream(&cfg, in_i, in_q, count, &result);
+  int wrong = 0;
+  for (int j = 0; j < result.beats && j < 100; j++) wrong += result.winner[j] != data[j];
+  char detail[160];
+  snprintf(detail, sizeof(detail), "false detections %u, beats %d of 100, wrong %d",
+           result.counters.false_detects, result.beats, wrong);
+  check(result.counters.false_detects > 0 && result.beats == 100 && wrong == 0,
+        "burst at Ec/N0 0 dB after false detections at a third of the threshold", detail);
+  free(in_i);
+  free(in_q);
+}
+
 static void test_chain(const char *code_path) {
   int code = fk_chan_code_load(code_path);
   char detail[200];
@@ -396,6 +424,7 @@ int main(int argc, char **argv) {
   test_constants();
   test_strong();
   test_back_to_back();
+  test_after_false();
   test_chain(code);
   test_noise();
   char detail[64];
