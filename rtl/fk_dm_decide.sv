@@ -164,19 +164,28 @@ module fk_dm_decide
   // argmax of Re c(a), eight rows a cycle in c7 to c14, the lowest row on a tie
   assign argmax_group = start_c7 ? 3'd0 : 3'(cycle_q - cycle_t'(ROWS_VALID_CYCLE));
 
+  // pairwise tree, the right entry wins only when strictly larger
   always_comb begin
-    group_row = {argmax_group, 3'd0};
-    group_re  = corr_all_rows_c7[group_row].i;
-    group_im  = corr_all_rows_c7[group_row].q;
-    for (int j = 1; j < ROWS_PER_CYCLE; j++) begin
-      row_t row;
-      row = {argmax_group, 3'(j)};
-      if (corr_all_rows_c7[row].i > group_re) begin
-        group_row = row;
-        group_re  = corr_all_rows_c7[row].i;
-        group_im  = corr_all_rows_c7[row].q;
+    row_t [ROWS_PER_CYCLE-1:0] tree_row;
+    row_value_t [ROWS_PER_CYCLE-1:0] tree_re;
+    row_value_t [ROWS_PER_CYCLE-1:0] tree_im;
+    for (int j = 0; j < ROWS_PER_CYCLE; j++) begin
+      tree_row[j] = {argmax_group, 3'(j)};
+      tree_re[j]  = corr_all_rows_c7[tree_row[j]].i;
+      tree_im[j]  = corr_all_rows_c7[tree_row[j]].q;
+    end
+    for (int span = 1; span < ROWS_PER_CYCLE; span = 2 * span) begin
+      for (int j = 0; j < ROWS_PER_CYCLE; j = j + 2 * span) begin
+        if (tree_re[j+span] > tree_re[j]) begin
+          tree_row[j] = tree_row[j+span];
+          tree_re[j]  = tree_re[j+span];
+          tree_im[j]  = tree_im[j+span];
+        end
       end
     end
+    group_row = tree_row[0];
+    group_re  = tree_re[0];
+    group_im  = tree_im[0];
   end
 
   always_ff @(posedge clk) begin
