@@ -27,7 +27,7 @@ dm_unit_tb = $(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_$(1)_tb.sv
 .PHONY: test-dm-units lint-dm-units
 .PRECIOUS: $(DM_UNIT_BUILD)/%/obj/Vfk_dm_tb $(DM_UNIT_BUILD)/%/dpi.o
 
-test-dm-units: $(DM_UNIT_UNITS:%=test-dm-%)
+test-dm-units: $(DM_UNIT_UNITS:%=test-dm-%) test-dm-backend
 
 lint-dm-units: $(DM_UNIT_UNITS:%=lint-dm-%)
 
@@ -48,6 +48,24 @@ $(DM_UNIT_BUILD)/$(1)/obj/Vfk_dm_tb: $(call dm_unit_rtl,$(1)) $(call dm_unit_che
 endef
 
 $(foreach unit,$(DM_UNIT_UNITS),$(eval $(call DM_UNIT_BUILD_RULE,$(unit))))
+
+# the three units in a chain on the model's chips, with the decision unit's shim
+DM_UNIT_CHAIN_RTL := $(DM_UNIT_PKG) $(DM_UNIT_WRAP) $(addprefix $(DM_UNIT_ROOT)/rtl/, \
+	$(DM_UNIT_PARTS_decide) $(DM_UNIT_UNITS:%=fk_dm_%.sv))
+DM_UNIT_CHAIN_CHECK := $(foreach unit,$(DM_UNIT_UNITS),$(call dm_unit_check,$(unit)))
+
+$(DM_UNIT_BUILD)/backend/dpi.o: $(DM_UNIT_BUILD)/decide/dpi.o
+	@mkdir -p $(@D)
+	cp $< $@
+
+$(DM_UNIT_BUILD)/backend/obj/Vfk_dm_tb: $(DM_UNIT_CHAIN_RTL) $(DM_UNIT_CHAIN_CHECK) \
+		$(call dm_unit_tb,backend) $(DM_UNIT_BUILD)/backend/dpi.o $(DM_UNIT_ROOT)/lint/verilator.vlt
+	@mkdir -p $(@D)
+	$(DM_UNIT_VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall \
+		-j $(DM_UNIT_JOBS) --x-assign unique --x-initial unique --top-module fk_dm_backend_tb \
+		-Mdir $(@D) -o Vfk_dm_tb -LDFLAGS -lm $(DM_UNIT_ROOT)/lint/verilator.vlt \
+		$(DM_UNIT_CHAIN_RTL) $(DM_UNIT_CHAIN_CHECK) $(call dm_unit_tb,backend) \
+		$(DM_UNIT_BUILD)/backend/dpi.o
 
 test-dm-%: $(DM_UNIT_BUILD)/%/obj/Vfk_dm_tb
 	cd $(DM_UNIT_BUILD)/$* && { ./obj/Vfk_dm_tb +seed=$(DM_UNIT_SEED) \

@@ -179,3 +179,13 @@ void dmd_payload_direct(const int *u_re, const int *u_im, const int *half_re,
   *timing_error = sym->timing_error;
   timing_sum(half_re, half_im, cover, sym->winner, le_re, le_im);
 }
+
+/* derotated chips of the repetition or symbol just completed */
+void dmd_chips(int *on_re, int *on_im, int *half_re, int *half_im) {
+  for (int k = 0; k < FK_DM_CHIPS; k++) {
+    on_re[k] = dmd->on_re[k];
+    on_im[k] = dmd->on_im[k];
+    half_re[k] = dmd->half_re[k];
+    half_im[k] = dmd->half_im[k];
+  }
+}
