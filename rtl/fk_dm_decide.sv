@@ -84,6 +84,7 @@ module fk_dm_decide
   logic signed [Z_SUM_W-1:0] z_re_q;
   logic signed [Z_SUM_W-1:0] z_im_q;
   row_t noise_row;
+  logic noise_square_load;
   logic noise_square_valid_q;
   logic [ROW_SQUARE_W-1:0] noise_square_q;
   logic [NOISE_W-1:0] noise_sum_q;
@@ -306,19 +307,22 @@ module fk_dm_decide
   end
 
   // rows 1 to 63 squared in c7 to c69, added a cycle later
+  assign noise_square_load = start_c7 ? corr_all_symbol_c7.info.kind == SYMBOL_ESTIMATE :
+      (noise_square_valid_q && cycle_q <= cycle_t'(NOISE_LAST));
   assign noise_row = start_c7 ? row_t'(1) : row_t'(cycle_q - cycle_t'(ROWS_VALID_CYCLE - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       noise_square_valid_q <= 1'b0;
     end else begin
-      noise_square_valid_q <= start_c7 ? corr_all_symbol_c7.info.kind == SYMBOL_ESTIMATE :
-          (noise_square_valid_q && cycle_q <= cycle_t'(NOISE_LAST));
+      noise_square_valid_q <= noise_square_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    noise_square_q <= ROW_SQUARE_W'(corr_all_rows_c7[noise_row].i * corr_all_rows_c7[noise_row].i);
+    if (noise_square_load) begin
+      noise_square_q <= ROW_SQUARE_W'(corr_all_rows_c7[noise_row].i * corr_all_rows_c7[noise_row].i);
+    end
     if (noise_square_valid_q) begin
       if (estimate_count_q == 4'd1 && cycle_q == cycle_t'(ROWS_VALID_CYCLE + 1)) begin
         noise_sum_q <= NOISE_W'(noise_square_q);

@@ -38,6 +38,7 @@ module fk_dm_out
 
   // metric scaling, products in c7 to c14 and clamps in c8 to c15
   logic [2:0] product_group;
+  logic product_valid;
   logic [2:0] clamp_group_q;
   logic clamp_valid_q;
   product_t [ROWS_PER_CYCLE-1:0] product_q;
@@ -115,18 +116,23 @@ module fk_dm_out
   // G Re c(a) for eight rows a cycle
   assign product_group = start_c7 ? 3'd0 : 3'(cycle_q - cycle_t'(ROWS_VALID_CYCLE));
 
+  assign product_valid = start_c7 || (cycle_q != '0 && cycle_q < cycle_t'(SCALE_LAST));
+
   always_ff @(posedge clk) begin
-    for (int j = 0; j < ROWS_PER_CYCLE; j++) begin
-      product_q[j] <= $signed({1'b0, decide_out_gain}) * corr_all_rows_c7[{product_group, 3'(j)}].i;
+    if (product_valid) begin
+      for (int j = 0; j < ROWS_PER_CYCLE; j++) begin
+        product_q[j] <= $signed({1'b0, decide_out_gain}) *
+            corr_all_rows_c7[{product_group, 3'(j)}].i;
+      end
+      clamp_group_q <= product_group;
     end
-    clamp_group_q <= product_group;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clamp_valid_q <= 1'b0;
     end else begin
-      clamp_valid_q <= start_c7 || (cycle_q != '0 && cycle_q < cycle_t'(SCALE_LAST));
+      clamp_valid_q <= product_valid;
     end
   end
 
