@@ -609,7 +609,9 @@ not establish the targets.
 
 Interpolated on the logarithm of the FER, the chain reaches FER 1e-2 at
 1.60 dB and the decoder on ideal metrics at 1.40 dB, a loss of about 0.2 dB
-against the target of 1.0 dB. No burst was missed at 1.6 dB and above.
+against the target of 1.0 dB. No burst was missed at 1.6 dB and above in
+these runs, but the longer run at 1.6 dB below missed 2 of 2,000, which is
+the missed-burst limit of 1e-3 itself.
 
 .. list-table:: Other runs
    :header-rows: 1
@@ -624,6 +626,10 @@ against the target of 1.0 dB. No burst was missed at 1.6 dB and above.
      - Chain FER 0.008 against 0.001 on ideal metrics, no burst missed, no
        false detection, no marker error. Mean A / sigma 3.50, standard
        deviation 0.39, lowest 2.05 against S = 2.
+   * - ``make dmfer EBN0=1.6 FRAMES=2000 DMFER_SEED=3``
+     - Chain FER 0.0105 against 0 on ideal metrics, 2 bursts missed,
+       3 marker errors, no false detection. Mean A / sigma 3.51, standard
+       deviation 0.40, lowest 0.24.
    * - ``make dmfer EBN0=20 FRAMES=100`` (Ec/N0 +8.5 dB)
      - Chain FER 0, mean A / sigma 29.7. The decoder on ideal metrics fails
        every frame at this point, because unscaled metrics of 2 c(a) / N0
@@ -651,7 +657,9 @@ Limits
 * The marker test takes the first two negative repetitions. Its miss
   probability is about 2 Q(A / sigma) a burst, 7e-4 at 1.4 dB, and a missed
   marker starts the payload in the wrong place. The runs above saw one marker
-  error in 300 bursts at 1.2 dB and one at 1.4 dB, more than that estimate.
+  error in 300 bursts at 1.2 dB and one at 1.4 dB, and 3 in 2,000 at 1.6 dB,
+  more than that estimate. The marker errors at 1.6 dB alone are 15 % of the
+  chain's FER there.
 * The detector's frequency estimate at the operating point has a spread of
   about 0.18 rad a repetition. The acquisition loop removes it during PULL-IN
   and ESTIMATE, and its residual lowers A / sigma at the signal test.
