@@ -142,6 +142,7 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     }
     fk_dm_counters_t counters;
     fk_dm_counters(dm, &counters);
+    t->false_detects += counters.false_detects;
     for (int e = 0; e < ends; e++) {
       /* A / sigma of every detection that reached the signal test */
       if (ended[e].amp_sum == 0 && ended[e].noise_sum == 0) continue;
