@@ -178,6 +178,8 @@ module fk_dm_decide_tb;
   int estimates_failed_test = 0;
   int longest_job = 0;
   int exact_divisions = 0;
+  int gains_plain = 0;
+  int gains_capped = 0;
   typedef longint unsigned word_t;
   word_t rng_state;
 
@@ -318,6 +320,10 @@ module fk_dm_decide_tb;
           expect_equal(s.name, "out gain", longint'(gain), longint'(s.gain));
           if (!s.pass) begin
             estimates_failed_test++;
+          end else if (u_dut.plain_gain_q) begin
+            gains_plain++;
+          end else begin
+            gains_capped++;
           end
         end
       end
@@ -574,6 +580,10 @@ module fk_dm_decide_tb;
     $display(
         "fk_dm_decide: %0d detections (%0d exact divisions), %0d symbols, %0d estimates (%0d failing the signal test), longest job %0d cycles",
         peaks_run, exact_divisions, symbols_run, estimates_run, estimates_failed_test, longest_job);
+    $display("G: %0d as A / sigma^2, %0d as 43 / A", gains_plain, gains_capped);
+    if (gains_plain == 0 || gains_capped == 0) begin
+      fail("gain", "one of the two quotients of G was never taken");
+    end
     if (exact_divisions == 0) begin
       fail("divider", "no power-of-two magnitude found");
     end
