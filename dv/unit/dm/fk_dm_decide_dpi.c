@@ -189,3 +189,47 @@ void dmd_chips(int *on_re, int *on_im, int *half_re, int *half_im) {
     half_im[k] = dmd->half_im[k];
   }
 }
+
+/* the model's step of one ESTIMATE repetition on chosen despread chips; the first one of
+   a burst (rep == pull_reps) starts the sums */
+void dmd_estimate_direct(int rep, int pull_reps, int amp_reps, int scale, const int *u_re,
+                         const int *u_im, const int *half_re, const int *half_im, int *corr_re,
+                         int *corr_im, int *phase_error, long long *timing_x, int *timing_error,
+                         int *le_re, int *le_im, long long *z_re, long long *z_im,
+                         long long *amplitude, long long *noise_sum, int *pass, int *gain) {
+  static fk_dm_t est;
+  int cover[FK_DM_CHIPS];
+  if (rep == pull_reps) {
+    fk_dm_config_t cfg;
+    fk_dm_default_config(&cfg);
+    cfg.pull_reps = pull_reps;
+    cfg.amp_reps = amp_reps;
+    fk_dm_restart(&est, &cfg);
+    est.marker_rep = -1;
+  }
+  for (int k = 0; k < FK_DM_CHIPS; k++) {
+    cover[k] = fk_dm_preamble_chip(k);
+    est.on_re[k] = cover[k] * u_re[k];
+    est.on_im[k] = cover[k] * u_im[k];
+    est.half_re[k] = half_re[k];
+    est.half_im[k] = half_im[k];
+  }
+  est.rep = rep;
+  est.timing_scale = (uint32_t)scale;
+  finish_rep(&est);
+  const fk_dm_symbol_t *sym = &est.sym;
+  for (int a = 0; a < FK_DM_CHIPS; a++) {
+    corr_re[a] = sym->corr_re[a];
+    corr_im[a] = sym->corr_im[a];
+  }
+  *phase_error = sym->phase_error;
+  *timing_x = sym->timing_x;
+  *timing_error = sym->timing_error;
+  timing_sum(half_re, half_im, cover, 0, le_re, le_im);
+  *z_re = est.burst.amp_re;
+  *z_im = est.burst.amp_im;
+  *amplitude = est.burst.amp_sum;
+  *noise_sum = (long long)est.burst.noise_sum;
+  *pass = est.burst.signal_ok;
+  *gain = est.burst.gain;
+}

@@ -98,6 +98,30 @@ module fk_dm_decide_tb;
     output int metric[CHIPS]
   );
 
+  import "DPI-C" function void dmd_estimate_direct(
+    input int rep,
+    input int pull_reps,
+    input int amp_reps,
+    input int scale,
+    input int u_re[CHIPS],
+    input int u_im[CHIPS],
+    input int half_re[CHIPS],
+    input int half_im[CHIPS],
+    output int corr_re[CHIPS],
+    output int corr_im[CHIPS],
+    output int phase_error,
+    output longint timing_x,
+    output int timing_error,
+    output int le_re,
+    output int le_im,
+    output longint z_re,
+    output longint z_im,
+    output longint amplitude,
+    output longint noise_sum,
+    output int pass,
+    output int gain
+  );
+
   typedef struct {
     string name;
     dm_symbol_kind_e kind;
@@ -179,6 +203,8 @@ module fk_dm_decide_tb;
   int longest_job = 0;
   int exact_divisions = 0;
   int gains_plain = 0;
+  int gains_saturated = 0;
+  int noise_free = 0;
   int gains_capped = 0;
   typedef longint unsigned word_t;
   word_t rng_state;
@@ -507,6 +533,68 @@ module fk_dm_decide_tb;
     run_symbol(s);
   endtask
 
+  // ESTIMATE repetitions on picked chips: zero, noise-free constant and noisy signals
+  task automatic direct_estimate(string name, int pattern);
+    int pull;
+    int amp;
+    int scale;
+    int level;
+    pull = 1 + draw(REPS_MAX);
+    amp = 1 + draw(REPS_MAX);
+    config_in.pull_reps = REPS_W'(pull);
+    config_in.amp_reps = REPS_W'(amp);
+    direct_peak($sformatf("%s peak", name), scale);
+    level = (pattern == 1) ? 1 + draw(4) : 300 + draw(700);
+    for (int r = 0; r < amp; r++) begin
+      symbol_t s;
+      int u_re[CHIPS];
+      int u_im[CHIPS];
+      int half_re[CHIPS];
+      int half_im[CHIPS];
+      int pass;
+      for (int k = 0; k < CHIPS; k++) begin
+        case (pattern)
+          0: begin
+            u_re[k] = 0;
+            u_im[k] = 0;
+          end
+          1, 2: begin
+            u_re[k] = level;
+            u_im[k] = -level / 2;
+          end
+          3: begin
+            u_re[k] = draw_signed(CHIP_MAX);
+            u_im[k] = draw_signed(CHIP_MAX);
+          end
+          default: begin
+            u_re[k] = level / 2 + draw_signed(2 * level);
+            u_im[k] = draw_signed(2 * level);
+          end
+        endcase
+        // despread chips keep the 11 bits of the chip words
+        u_re[k] = (u_re[k] > CHIP_MAX) ? CHIP_MAX : ((u_re[k] < -CHIP_MAX) ? -CHIP_MAX : u_re[k]);
+        u_im[k] = (u_im[k] > CHIP_MAX) ? CHIP_MAX : ((u_im[k] < -CHIP_MAX) ? -CHIP_MAX : u_im[k]);
+        half_re[k] = draw_signed(CHIP_MAX);
+        half_im[k] = draw_signed(CHIP_MAX);
+      end
+      dmd_estimate_direct(pull + r, pull, amp, scale, u_re, u_im, half_re, half_im, s.corr_re,
+                          s.corr_im, s.phase_error, s.timing_x, s.timing_error, s.le_re, s.le_im,
+                          s.z_re, s.z_im, s.amplitude, s.noise_sum, pass, s.gain);
+      s.name = $sformatf("%s pattern %0d K_a %0d rep %0d", name, pattern, amp, r);
+      s.kind = SYMBOL_ESTIMATE;
+      s.winner = 0;
+      s.estimate = r == amp - 1;
+      s.pass = pass != 0;
+      if (s.estimate && s.pass && s.gain == (1 << GAIN_W) - 1) begin
+        gains_saturated++;
+      end
+      if (s.estimate && s.pass && s.noise_sum == 0) begin
+        noise_free++;
+      end
+      run_symbol(s);
+    end
+  endtask
+
   initial begin
     int seed;
     int scale;
@@ -553,6 +641,13 @@ module fk_dm_decide_tb;
       end
     end
 
+    // estimates on picked repetitions
+    for (int n = 0; n < 100; n++) begin
+      direct_estimate($sformatf("direct estimate %0d", n), n % 5);
+    end
+    config_in.pull_reps = REPS_W'(PULL_REPS_DEFAULT);
+    config_in.amp_reps  = REPS_W'(AMP_REPS_DEFAULT);
+
     // magnitudes of S that are powers of two, so that the divider meets remainders equal to
     // the divisor
     for (int k = 4; k < SUM_W + 1; k++) begin
@@ -580,7 +675,11 @@ module fk_dm_decide_tb;
     $display(
         "fk_dm_decide: %0d detections (%0d exact divisions), %0d symbols, %0d estimates (%0d failing the signal test), longest job %0d cycles",
         peaks_run, exact_divisions, symbols_run, estimates_run, estimates_failed_test, longest_job);
-    $display("G: %0d as A / sigma^2, %0d as 43 / A", gains_plain, gains_capped);
+    $display("G: %0d as A / sigma^2, %0d as 43 / A, %0d saturated, %0d with S_v = 0", gains_plain,
+             gains_capped, gains_saturated, noise_free);
+    if (gains_saturated == 0 || noise_free == 0) begin
+      fail("gain", "no saturated G or no noise-free estimate");
+    end
     if (gains_plain == 0 || gains_capped == 0) begin
       fail("gain", "one of the two quotients of G was never taken");
     end
