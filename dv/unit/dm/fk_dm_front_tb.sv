@@ -15,7 +15,7 @@ module fk_dm_front_tb;
     output int y_im,
     output longint index
   );
-  import "DPI-C" function int dm_front_wave(
+  import "DPI-C" function int dm_wave_make(
     input longint seed,
     input real ecn0_db,
     input real freq,
@@ -28,7 +28,7 @@ module fk_dm_front_tb;
     input int symbols,
     input int count
   );
-  import "DPI-C" function void dm_front_wave_sample(
+  import "DPI-C" function void dm_wave_sample(
     input  int k,
     output int in_i,
     output int in_q
@@ -225,13 +225,13 @@ module fk_dm_front_tb;
                               int count);
     int in_i;
     int in_q;
-    if (dm_front_wave(
+    if (dm_wave_make(
             wave_seed, ecn0_db, freq, phase, ppm, start, level, noise_only, reps, symbols, count
         ) != count) begin
       $fatal(1, "fk_dm_front_tb: waveform generator failed");
     end
     for (int k = 0; k < count; k++) begin
-      dm_front_wave_sample(k, in_i, in_q);
+      dm_wave_sample(k, in_i, in_q);
       if ((in_i < SAMPLE_MIN) || (in_i > SAMPLE_MAX) || (in_q < SAMPLE_MIN) || (in_q > SAMPLE_MAX)) begin
         $fatal(1, "fk_dm_front_tb: waveform sample %0d out of range", k);
       end

@@ -1,0 +1,470 @@
+module fk_dm_detect_tb;
+
+  import fk_dm_pkg::*;
+
+  localparam int ERROR_PRINTS = 20;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
+  localparam int SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
+  localparam int BURST_SYMS = 6;
+  localparam int FIELDS = 14;
+  localparam int F_SAMPLE = 0;
+  localparam int F_C_RE = 3;
+  localparam int F_C_IM = 4;
+  localparam int F_D_RE = 5;
+  localparam int F_D_IM = 6;
+  localparam int F_S_RE = 7;
+  localparam int F_S_IM = 8;
+  localparam int F_ENERGY = 9;
+  localparam int F_CROSSED = 10;
+  localparam int F_PEAK = 11;
+  localparam int F_QUARTER = 12;
+  localparam int F_END_SAMPLE = 13;
+  localparam int FLAG_FILTERED = 1;
+  localparam int FLAG_CROSS = 2;
+  localparam int FLAG_PEAK = 4;
+  localparam int FLAG_END = 8;
+
+  import "DPI-C" function void dm_detect_model_restart(
+    input int det_reps,
+    input int thresh,
+    input int burst_syms
+  );
+  import "DPI-C" function int dm_detect_model_sample(
+    input int in_i,
+    input int in_q,
+    output longint values[FIELDS]
+  );
+  import "DPI-C" function int dm_wave_make(
+    input longint seed,
+    input real ecn0_db,
+    input real freq,
+    input real phase,
+    input real ppm,
+    input real start,
+    input real level,
+    input int noise_only,
+    input int reps,
+    input int symbols,
+    input int count
+  );
+  import "DPI-C" function void dm_wave_sample(
+    input  int k,
+    output int in_i,
+    output int in_q
+  );
+
+  typedef longint record_t[FIELDS];
+
+  typedef struct {
+    longint peak;
+    int quarter;
+    longint s_re;
+    longint s_im;
+    longint c_re;
+    longint c_im;
+  } peak_expect_t;
+
+  logic clk;
+  logic rst_n;
+  logic rst_sync_n;
+  logic ports_open;
+  logic ctrl_all_restart;
+  logic [REPS_W-1:0] det_reps;
+  logic [THRESH_W-1:0] thresh;
+  logic ctrl_detect_search;
+  sample_index_t ctrl_detect_resume_index;
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [IN_W-1:0] s_axis_tdata;
+  dm_sample_t front_all_sample_s5;
+  det_corr_iq_t detect_corr_s8;
+  logic [ENERGY_W-1:0] detect_energy_s9;
+  diff_iq_t detect_diff_s11;
+  sum_iq_t detect_sum_s12;
+  dm_cross_t detect_ctrl_cross_s15;
+  dm_peak_t detect_all_peak_s15;
+  sum_iq_t peak_sum;
+  det_corr_iq_t peak_corr;
+
+  assign peak_sum  = detect_all_peak_s15.sum;
+  assign peak_corr = detect_all_peak_s15.corr;
+
+  fk_reset_sync u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n),
+      .ports_open(ports_open)
+  );
+
+  fk_dm_front u_front (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .ports_open         (ports_open),
+      .ctrl_all_restart   (ctrl_all_restart),
+      .s_axis_tvalid      (s_axis_tvalid),
+      .s_axis_tready      (s_axis_tready),
+      .s_axis_tdata       (s_axis_tdata),
+      .front_all_sample_s5(front_all_sample_s5)
+  );
+
+  fk_dm_detect u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .ctrl_all_restart        (ctrl_all_restart),
+      .ctrl_detect_det_reps    (det_reps),
+      .ctrl_detect_thresh      (thresh),
+      .ctrl_detect_search      (ctrl_detect_search),
+      .ctrl_detect_resume_index(ctrl_detect_resume_index),
+      .front_all_sample_s5     (front_all_sample_s5),
+      .detect_corr_s8          (detect_corr_s8),
+      .detect_energy_s9        (detect_energy_s9),
+      .detect_diff_s11         (detect_diff_s11),
+      .detect_sum_s12          (detect_sum_s12),
+      .detect_ctrl_cross_s15   (detect_ctrl_cross_s15),
+      .detect_all_peak_s15     (detect_all_peak_s15)
+  );
+
+  int seed;
+  int errors;
+  int compared;
+  int accepted;
+  int thresholds;
+  int crossings;
+  int peaks;
+  int ends;
+  int gap_percent;
+  int cycles;
+  bit armed;
+  bit resume_pending;
+  sample_index_t resume_at;
+  record_t records[sample_index_t];
+  longint crosses_expected[$];
+  peak_expect_t peaks_expected[$];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic logic [IN_W-1:0] pack_sample(logic [SAMPLE_W-1:0] in_i,
+                                                  logic [SAMPLE_W-1:0] in_q);
+    logic [IN_W-1:0] word;
+    word = '0;
+    word[IN_I_LSB+:SAMPLE_W] = in_i;
+    word[IN_Q_LSB+:SAMPLE_W] = in_q;
+    return word;
+  endfunction
+
+  function automatic void mismatch(string what);
+    errors++;
+    if (errors <= ERROR_PRINTS) begin
+      $display("fk_dm_detect_tb: mismatch at cycle %0d: %s", cycles, what);
+    end
+  endfunction
+
+  function automatic bit have(sample_index_t index, string where);
+    if (!records.exists(index)) begin
+      mismatch($sformatf("%s of sample %0d with no model record", where, index));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // monitor, reference and control stand-in
+  initial
+    forever begin
+      record_t values;
+      int flags;
+      sample_index_t index;
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG_CYCLES) begin
+        $fatal(1, "fk_dm_detect_tb: watchdog after %0d cycles", cycles);
+      end
+
+      // nothing is compared before the first restart
+      if (!armed && !ctrl_all_restart) continue;
+
+      if (u_dut.valid_s8) begin
+        index = u_dut.index_s8;
+        if (have(index, "C")) begin
+          if ((longint'(detect_corr_s8.i) != records[index][F_C_RE]) ||
+              (longint'(detect_corr_s8.q) != records[index][F_C_IM])) begin
+            mismatch($sformatf(
+                     "C of sample %0d (%0d, %0d), model (%0d, %0d)",
+                     index,
+                     detect_corr_s8.i,
+                     detect_corr_s8.q,
+                     records[index][F_C_RE],
+                     records[index][F_C_IM]
+                     ));
+          end
+        end
+      end
+      if (u_dut.valid_s9) begin
+        index = u_dut.index_s9;
+        if (have(index, "E") && (longint'(detect_energy_s9) != records[index][F_ENERGY])) begin
+          mismatch(
+              $sformatf(
+              "E of sample %0d %0d, model %0d", index, detect_energy_s9, records[index][F_ENERGY]));
+        end
+      end
+      if (u_dut.valid_s11) begin
+        index = u_dut.index_s11;
+        if (have(
+                index, "Dq"
+            ) && ((longint'(detect_diff_s11.i) != records[index][F_D_RE]) ||
+                  (longint'(detect_diff_s11.q) != records[index][F_D_IM]))) begin
+          mismatch($sformatf(
+                   "Dq of sample %0d (%0d, %0d), model (%0d, %0d)",
+                   index,
+                   detect_diff_s11.i,
+                   detect_diff_s11.q,
+                   records[index][F_D_RE],
+                   records[index][F_D_IM]
+                   ));
+        end
+      end
+      if (u_dut.valid_s12) begin
+        index = u_dut.index_s12;
+        if (have(
+                index, "S"
+            ) && ((longint'(detect_sum_s12.i) != records[index][F_S_RE]) ||
+                  (longint'(detect_sum_s12.q) != records[index][F_S_IM]))) begin
+          mismatch($sformatf(
+                   "S of sample %0d (%0d, %0d), model (%0d, %0d)",
+                   index,
+                   detect_sum_s12.i,
+                   detect_sum_s12.q,
+                   records[index][F_S_RE],
+                   records[index][F_S_IM]
+                   ));
+        end
+      end
+      if (u_dut.valid_s14) begin
+        index = u_dut.index_s14;
+        if (have(index, "threshold test")) begin
+          compared++;
+          if (u_dut.threshold_s14 != (records[index][F_CROSSED] != 0)) begin
+            mismatch($sformatf(
+                     "threshold test of sample %0d %0b, model %0d",
+                     index,
+                     u_dut.threshold_s14,
+                     records[index][F_CROSSED]
+                     ));
+          end
+          if (u_dut.threshold_s14) thresholds++;
+          records.delete(index);
+        end
+      end
+
+      if (detect_ctrl_cross_s15.valid) begin
+        crossings++;
+        ctrl_detect_search <= 1'b0;
+        if (crosses_expected.size() == 0) begin
+          mismatch($sformatf("crossing at %0d, none in the model", detect_ctrl_cross_s15.index));
+        end else if (detect_ctrl_cross_s15.index != sample_index_t'(crosses_expected[0])) begin
+          mismatch($sformatf(
+                   "crossing at %0d, model at %0d", detect_ctrl_cross_s15.index, crosses_expected[0]
+                   ));
+          void'(crosses_expected.pop_front());
+        end else begin
+          void'(crosses_expected.pop_front());
+        end
+      end
+      if (detect_all_peak_s15.valid) begin
+        peak_expect_t want;
+        peaks++;
+        if (peaks_expected.size() == 0) begin
+          mismatch($sformatf("peak at %0d, none in the model", detect_all_peak_s15.peak_index));
+        end else begin
+          want = peaks_expected.pop_front();
+          if ((detect_all_peak_s15.peak_index != sample_index_t'(want.peak)) ||
+              (int'(detect_all_peak_s15.quarter) != want.quarter) ||
+              (longint'(peak_sum.i) != want.s_re) ||
+              (longint'(peak_sum.q) != want.s_im) ||
+              (longint'(peak_corr.i) != want.c_re) ||
+              (longint'(peak_corr.q) != want.c_im)) begin
+            mismatch($sformatf(
+                     "peak %0d q %0d S (%0d, %0d) C (%0d, %0d), model %0d q %0d S (%0d, %0d) C (%0d, %0d)",
+                     detect_all_peak_s15.peak_index,
+                     detect_all_peak_s15.quarter,
+                     peak_sum.i,
+                     peak_sum.q,
+                     peak_corr.i,
+                     peak_corr.q,
+                     want.peak,
+                     want.quarter,
+                     want.s_re,
+                     want.s_im,
+                     want.c_re,
+                     want.c_im
+                     ));
+          end
+        end
+      end
+
+      // the burst ends at the model's last strobe, from then on crossings count again
+      if (resume_pending && front_all_sample_s5.valid && (front_all_sample_s5.index == resume_at)) begin
+        resume_pending = 1'b0;
+        ctrl_detect_search <= 1'b1;
+        ctrl_detect_resume_index <= resume_at;
+      end
+
+      if (ctrl_all_restart) begin
+        dm_detect_model_restart(int'(det_reps), int'(thresh), BURST_SYMS);
+        records.delete();
+        crosses_expected.delete();
+        peaks_expected.delete();
+        resume_pending = 1'b0;
+        armed = 1'b1;
+        ctrl_detect_search <= 1'b1;
+        ctrl_detect_resume_index <= '1;
+      end else if (s_axis_tvalid && s_axis_tready) begin
+        accepted++;
+        flags = dm_detect_model_sample(
+            int'($signed(
+                s_axis_tdata[IN_I_LSB+:SAMPLE_W]
+            )),
+            int'($signed(
+                s_axis_tdata[IN_Q_LSB+:SAMPLE_W]
+            )),
+            values
+        );
+        if ((flags & FLAG_FILTERED) != 0) begin
+          index = sample_index_t'(values[F_SAMPLE]);
+          if (records.exists(index)) mismatch($sformatf("sample number %0d reused", index));
+          foreach (values[field]) records[index][field] = values[field];
+          if ((flags & FLAG_CROSS) != 0) crosses_expected.push_back(values[F_SAMPLE]);
+          if ((flags & FLAG_PEAK) != 0) begin
+            peaks_expected.push_back('{values[F_PEAK], int'(values[F_QUARTER]), values[F_S_RE],
+                                     values[F_S_IM], values[F_C_RE], values[F_C_IM]});
+          end
+          if ((flags & FLAG_END) != 0) begin
+            ends++;
+            if (values[F_END_SAMPLE] != values[F_SAMPLE]) begin
+              mismatch($sformatf(
+                       "model burst end %0d at sample %0d", values[F_END_SAMPLE], values[F_SAMPLE]
+                       ));
+            end
+            resume_pending = 1'b1;
+            resume_at = sample_index_t'(values[F_END_SAMPLE]);
+          end
+        end
+      end
+    end
+
+  // one beat offered until taken, after a random gap
+  task automatic offer(logic [SAMPLE_W-1:0] in_i, logic [SAMPLE_W-1:0] in_q);
+    int gap;
+    gap = 0;
+    if (($urandom % 100) < gap_percent) begin
+      gap = 1 + ($urandom % 6);
+    end
+    repeat (gap) begin
+      s_axis_tvalid = 1'b0;
+      s_axis_tdata  = $urandom;
+      @(negedge clk);
+    end
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = pack_sample(in_i, in_q);
+    @(posedge clk);
+    while (!s_axis_tready) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    s_axis_tvalid = 1'b0;
+  endtask
+
+  task automatic restart(logic [REPS_W-1:0] reps, logic [THRESH_W-1:0] level);
+    det_reps = reps;
+    thresh = level;
+    ctrl_all_restart = 1'b1;
+    @(negedge clk);
+    ctrl_all_restart = 1'b0;
+  endtask
+
+  task automatic random_samples(int count);
+    for (int k = 0; k < count; k++) begin
+      offer(SAMPLE_W'($urandom), SAMPLE_W'($urandom));
+    end
+  endtask
+
+  task automatic wave_samples(longint wave_seed, real ecn0_db, real freq, real phase, real ppm,
+                              real start, real level, int noise_only, int reps, int count);
+    int in_i;
+    int in_q;
+    if (dm_wave_make(
+            wave_seed, ecn0_db, freq, phase, ppm, start, level, noise_only, reps, BURST_SYMS, count
+        ) != count) begin
+      $fatal(1, "fk_dm_detect_tb: waveform generator failed");
+    end
+    for (int k = 0; k < count; k++) begin
+      dm_wave_sample(k, in_i, in_q);
+      if ((in_i < SAMPLE_MIN) || (in_i > SAMPLE_MAX) || (in_q < SAMPLE_MIN) || (in_q > SAMPLE_MAX)) begin
+        $fatal(1, "fk_dm_detect_tb: waveform sample %0d out of range", k);
+      end
+      offer(SAMPLE_W'(in_i), SAMPLE_W'(in_q));
+    end
+  endtask
+
+  // a burst of R = 32 takes about 4,350 filtered samples before its payload
+  localparam int BURST_SAMPLES = (32 + 2 + BURST_SYMS) * 128 + 700;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    ctrl_all_restart = 1'b0;
+    ctrl_detect_search = 1'b0;
+    ctrl_detect_resume_index = '0;
+    det_reps = REPS_W'(DET_REPS_DEFAULT);
+    thresh = THRESH_W'(THRESH_DEFAULT);
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // bursts at the default setting, one sample a clock and sparse
+    restart(REPS_W'(DET_REPS_DEFAULT), THRESH_W'(THRESH_DEFAULT));
+    gap_percent = 0;
+    wave_samples(longint'(seed) + 21, 10.0, 0.0031, 1.1, 80.0, 300.3, 0.25, 0, 32,
+                 BURST_SAMPLES + 300);
+    gap_percent = 40;
+    wave_samples(longint'(seed) + 22, -10.0, -0.0038, -2.5, -95.0, 517.7, 1.0 / 16.0, 0, 32,
+                 BURST_SAMPLES + 500);
+    gap_percent = 0;
+    wave_samples(longint'(seed) + 23, -6.0, 0.004, 0.4, 100.0, 1000.25, 0.125, 0, 32,
+                 BURST_SAMPLES + 1000);
+
+    // noise alone at a lowered threshold forces false detections
+    restart(REPS_W'(3), THRESH_W'(600));
+    gap_percent = 10;
+    wave_samples(longint'(seed) + 24, 0.0, 0.0, 0.0, 0.0, 0.0, 0.25, 1, 0, 12000);
+
+    // K_det at its maximum, random input and a restart with samples in flight
+    restart(REPS_W'(15), THRESH_W'(2800));
+    gap_percent = 0;
+    random_samples(3000);
+    restart(REPS_W'(2), THRESH_W'(2800));
+    gap_percent = 30;
+    wave_samples(longint'(seed) + 25, 3.0, -0.001, 2.0, 0.0, 200.0, 0.25, 0, 32, BURST_SAMPLES);
+
+    repeat (20) @(negedge clk);
+    if (records.size() != 0) mismatch($sformatf("%0d samples never tested", records.size()));
+    if (crosses_expected.size() != 0) mismatch("model crossings never seen");
+    if (peaks_expected.size() != 0) mismatch("model peaks never seen");
+    if (crossings < 4) mismatch($sformatf("only %0d crossings", crossings));
+    $display(
+        "fk_dm_detect_tb: seed %0d, %0d samples accepted, %0d samples compared, %0d above threshold, %0d crossings, %0d peaks, %0d burst ends, %0d mismatches",
+        seed, accepted, compared, thresholds, crossings, peaks, ends, errors);
+    if (errors != 0) begin
+      $fatal(1, "fk_dm_detect_tb: FAIL");
+    end
+    $display("fk_dm_detect_tb: PASS");
+    $finish;
+  end
+
+endmodule
