@@ -11,15 +11,17 @@ DM_FRONT_VERILATOR ?= verilator
 DM_FRONT_SLANG ?= slang
 DM_FRONT_JOBS ?= 2
 
-DM_FRONT_UNITS := front detect timing
+DM_FRONT_UNITS := front detect timing carrier
 
-# the detector's and timing unit's shims include the model's source, so it links without the model object
+# the shims of all but the front end include the model's source, so it links without the model object
 DM_FRONT_MODEL_front := fk_dm_model.o fk_dm_wave.o
 DM_FRONT_MODEL_detect := fk_dm_wave.o
 DM_FRONT_MODEL_timing := fk_dm_wave.o
+DM_FRONT_MODEL_carrier := fk_dm_wave.o
 DM_FRONT_UPSTREAM_front :=
 DM_FRONT_UPSTREAM_detect := front
 DM_FRONT_UPSTREAM_timing := front
+DM_FRONT_UPSTREAM_carrier :=
 
 DM_FRONT_PKG := $(DM_FRONT_ROOT)/rtl/fk_dm_pkg.sv
 DM_FRONT_WRAP := $(DM_FRONT_ROOT)/rtl/wrap/fk_reset_sync.sv $(DM_FRONT_ROOT)/rtl/wrap/fk_ram_1r1w.sv
