@@ -444,6 +444,13 @@ module fk_dm_detect_tb;
     gap_percent = 10;
     wave_samples(longint'(seed) + 24, 0.0, 0.0, 0.0, 0.0, 0.0, 0.25, 1, 0, 12000);
 
+    // a constant input gives equal powers at every phase, for the tie rules of the peak pick
+    restart(REPS_W'(2), THRESH_W'(1));
+    gap_percent = 20;
+    for (int k = 0; k < 900; k++) begin
+      offer(SAMPLE_W'(300), SAMPLE_W'(-200));
+    end
+
     // K_det at its maximum, random input and a restart with samples in flight
     restart(REPS_W'(15), THRESH_W'(2800));
     gap_percent = 0;
