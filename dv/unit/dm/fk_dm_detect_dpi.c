@@ -69,3 +69,10 @@ int dm_detect_model_sample(int in_i, int in_q, int64_t *values) {
   values[DETECT_END_SAMPLE] = model->burst.end_sample;
   return flags;
 }
+
+/* THRESH written while the input is idle */
+void dm_detect_model_thresh(int thresh) {
+  fk_dm_config_t cfg = model->regs;
+  cfg.thresh = thresh;
+  fk_dm_configure(model, &cfg);
+}

@@ -30,6 +30,7 @@ module fk_dm_detect_tb;
     input int thresh,
     input int burst_syms
   );
+  import "DPI-C" function void dm_detect_model_thresh(input int thresh);
   import "DPI-C" function int dm_detect_model_sample(
     input int in_i,
     input int in_q,
@@ -415,7 +416,9 @@ module fk_dm_detect_tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n = 1'b0;
+    // an edge on rst_n, whatever its random start value
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     ctrl_all_restart = 1'b0;
     ctrl_detect_search = 1'b0;
     ctrl_detect_resume_index = '0;
@@ -444,10 +447,17 @@ module fk_dm_detect_tb;
     gap_percent = 10;
     wave_samples(longint'(seed) + 24, 0.0, 0.0, 0.0, 0.0, 0.0, 0.25, 1, 0, 12000);
 
-    // a constant input gives equal powers at every phase, for the tie rules of the peak pick
-    restart(REPS_W'(2), THRESH_W'(1));
+    // a constant input gives equal powers at every phase once the sums are full, for the tie
+    // rules of the peak pick and the quarter step; THRESH is lowered while the input is idle
+    restart(REPS_W'(2), THRESH_W'(65535));
     gap_percent = 20;
-    for (int k = 0; k < 900; k++) begin
+    for (int k = 0; k < 700; k++) begin
+      offer(SAMPLE_W'(300), SAMPLE_W'(-200));
+    end
+    repeat (20) @(negedge clk);
+    thresh = THRESH_W'(1);
+    dm_detect_model_thresh(1);
+    for (int k = 0; k < 400; k++) begin
       offer(SAMPLE_W'(300), SAMPLE_W'(-200));
     end
 

@@ -260,7 +260,9 @@ module fk_dm_front_tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n = 1'b0;
+    // an edge on rst_n, whatever its random start value
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     ctrl_all_restart = 1'b0;
     s_axis_tvalid = 1'b0;
     s_axis_tdata = '0;
