@@ -570,7 +570,7 @@ not establish the targets.
      - 0.710
      - 0.293
      - 1
-     - 0
+     - 2
      - 1
      - 0.171
      - 3.34
@@ -621,15 +621,18 @@ the missed-burst limit of 1e-3 itself.
    * - ``make dmfer EBN0=1.4,1.8 FRAMES=300 DMFER_ARGS="--corners 1"``
        (frequency offset at +/-0.4 % and clock offset at +/-100 ppm)
      - 1.4 dB: chain FER 0.203 against 0.003 on ideal metrics, no burst
-       missed, one marker error. 1.8 dB: chain FER 0, no burst missed.
+       missed, no false detection, one marker error. 1.8 dB: chain FER 0, no
+       burst missed, no false detection.
    * - ``make dmfer EBN0=1.6 FRAMES=1000 DMFER_SEED=2``
      - Chain FER 0.008 against 0.001 on ideal metrics, no burst missed, no
        false detection, no marker error. Mean A / sigma 3.50, standard
        deviation 0.39, lowest 2.05 against S = 2.
    * - ``make dmfer EBN0=1.6 FRAMES=2000 DMFER_SEED=3``
-     - Chain FER 0.0105 against 0 on ideal metrics, 2 bursts missed,
-       3 marker errors, no false detection. Mean A / sigma 3.51, standard
-       deviation 0.40, lowest 0.24.
+     - Chain FER 0.0105 against 0 on ideal metrics, 2 bursts missed, each
+       after two detections that ended false, and 3 marker errors. This run
+       was made while the program did not add up false detections, so others
+       are not known. Mean A / sigma 3.51, standard deviation 0.40, lowest
+       0.24.
    * - ``make dmfer EBN0=20 FRAMES=100`` (Ec/N0 +8.5 dB)
      - Chain FER 0, mean A / sigma 29.7. The decoder on ideal metrics fails
        every frame at this point, because unscaled metrics of 2 c(a) / N0
