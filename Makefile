@@ -14,10 +14,16 @@ include tools/tools.mk
 include formal/formal.mk
 include dv/dv.mk
 include model/model.mk
+include model/dm.mk
 include dv/unit/cn/cn.mk
 include dv/mutants/mutants.mk
+include dv/unit/dm/dm_unit.mk
+include dv/unit/dm/dm_front.mk
 
-.PHONY: lint elab test
+.PHONY: lint elab test test-demod
+
+# demodulator: its model's self-test and the unit testbenches against the model
+test-demod: dm-model-test test-dm-front test-dm-units
 
 # each build alone and with the bound checkers
 LINT_RUNS := $(VARIANTS) $(VARIANTS:%=%-check)
@@ -25,7 +31,7 @@ lint_lists = -f rtl/fk_$(subst -check,,$1).f $(if $(findstring -check,$1),-f rtl
 
 lint: $(LINT_RUNS:%=$(BUILD)/lint/%.verilator.log) \
       $(LINT_RUNS:%=$(BUILD)/lint/%.slang.log) \
-      $(VARIANTS:%=$(BUILD)/lint/regs-%.log)
+      $(VARIANTS:%=$(BUILD)/lint/regs-%.log) lint-dm-front lint-dm-units
 
 $(BUILD)/lint/%.verilator.log: $(RTL_SOURCES) lint/verilator.vlt
 	@mkdir -p $(@D)
