@@ -10,12 +10,31 @@ TOP := fk_nbldpc
 VARIANTS := gf32 gf64
 RTL_SOURCES := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 
+# Python packages live in a virtual environment under build/, made on first use
+PYTHON_BASE ?= python3
+PYTHON_ENV ?= $(CURDIR)/build/venv
+PYTHON_REQUIREMENTS ?= requirements.txt
+PYTHON := $(PYTHON_ENV)/bin/python
+PYTHON_READY := $(PYTHON_ENV)/requirements.txt
+
 include tools/tools.mk
 include formal/formal.mk
 include dv/dv.mk
 include model/model.mk
 include dv/unit/cn/cn.mk
 include dv/mutants/mutants.mk
+
+.PHONY: python-env
+
+python-env: $(PYTHON_READY)
+
+# The copy of the requirements is written last, so a failed install is tried again.
+$(PYTHON_READY): $(PYTHON_REQUIREMENTS)
+	test -x $(PYTHON) || $(PYTHON_BASE) -m venv $(PYTHON_ENV)
+	$(PYTHON) -m pip install --quiet --disable-pip-version-check -r $<
+	cp $< $@
+
+model-test codes $(CODE_TABLES) test-top tb-codes coverage mutants mutants-ci: | $(PYTHON_READY)
 
 .PHONY: lint elab test
 

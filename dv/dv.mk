@@ -48,7 +48,7 @@ test-top: $(TB_BIN)
 	bash dv/tb/run_tests.sh $(TB_BIN) $(TB_LIST) $(TB_LOGS) "$(TB_RUN_ARGS)" $(TB_JOBS) $(TESTS) \
 	  || status=1; \
 	if [ -f $(TB_DR4_FILE) ]; then \
-	  python3 model/syndrome.py $(TB_CODES)/small.json $(TB_DR4_FILE) | tail -n 1 || status=1; \
+	  $(PYTHON) model/syndrome.py $(TB_CODES)/small.json $(TB_DR4_FILE) | tail -n 1 || status=1; \
 	elif [ -n "$(TB_DR4_WANTED)" ]; then \
 	  echo "syndrome: dr4 wrote no decision file"; status=1; \
 	fi; \
@@ -79,17 +79,17 @@ $(TB_BIN): $(TB_DEPS) $(TB_MODEL_LIB) $(TB_COVERAGE_SRC) dv/coverage/coverage.vl
 
 # code tables, committed with the commands that made them
 tb-codes:
-	python3 model/mkcode.py --q 32 --cols 30 --rows 4 --seed 1 -o $(TB_CASES)/gf32/full.json
-	python3 model/mkcode.py --q 32 --cols 4 --rows 3 --seed 2 -o $(TB_CASES)/gf32/small.json
-	python3 model/mkcode.py --q 32 --shift-file $(TB_CASES)/gf32/stall.shift --seed 1 \
+	$(PYTHON) model/mkcode.py --q 32 --cols 30 --rows 4 --seed 1 -o $(TB_CASES)/gf32/full.json
+	$(PYTHON) model/mkcode.py --q 32 --cols 4 --rows 3 --seed 2 -o $(TB_CASES)/gf32/small.json
+	$(PYTHON) model/mkcode.py --q 32 --shift-file $(TB_CASES)/gf32/stall.shift --seed 1 \
 	  -o $(TB_CASES)/gf32/stall.json
-	python3 model/mkcode.py --q 32 --shift-file $(TB_CASES)/gf32/last.shift --seed 3 \
+	$(PYTHON) model/mkcode.py --q 32 --shift-file $(TB_CASES)/gf32/last.shift --seed 3 \
 	  -o $(TB_CASES)/gf32/last.json
-	python3 model/mkcode.py --q 64 --cols 16 --rows 4 --seed 1 -o $(TB_CASES)/gf64/full.json
-	python3 model/mkcode.py --q 64 --cols 4 --rows 2 --seed 2 -o $(TB_CASES)/gf64/small.json
-	python3 model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/stall.shift --seed 1 \
+	$(PYTHON) model/mkcode.py --q 64 --cols 16 --rows 4 --seed 1 -o $(TB_CASES)/gf64/full.json
+	$(PYTHON) model/mkcode.py --q 64 --cols 4 --rows 2 --seed 2 -o $(TB_CASES)/gf64/small.json
+	$(PYTHON) model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/stall.shift --seed 1 \
 	  -o $(TB_CASES)/gf64/stall.json
-	python3 model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/last.shift --seed 3 \
+	$(PYTHON) model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/last.shift --seed 3 \
 	  -o $(TB_CASES)/gf64/last.json
 
 # coverage of both builds from the data of their last test runs, which must be newer
@@ -102,7 +102,7 @@ cov_build = $(1):$(BUILD)/tb/$(1):$(CN_BUILD)/$(1):$(TB_CASES)/tests_$(1).txt
 
 coverage:
 	@mkdir -p $(COV_DIR)
-	python3 dv/coverage/coverage.py --out $(COV_DIR) --exclusions dv/coverage/exclusions.txt \
+	$(PYTHON) dv/coverage/coverage.py --out $(COV_DIR) --exclusions dv/coverage/exclusions.txt \
 	  --points dv/coverage/cover_points.txt \
 	  $(foreach v,$(COV_VARIANTS),--build $(call cov_build,$(v))) \
 	  2>&1 | tee $(COV_DIR)/report.txt

@@ -2,7 +2,7 @@ MODEL_DIR := model
 MODEL_BUILD := build/model
 MODEL_CC ?= gcc
 MODEL_CFLAGS ?= -std=c11 -O2 -fPIC -Wall -Wextra -Werror
-MODEL_PYTHON ?= python3
+MODEL_PYTHON = $(PYTHON)
 
 MODEL_LIB_SRC := $(addprefix $(MODEL_DIR)/,fk_core.c fk_model.c fk_float.c fk_chan.c)
 MODEL_LIB_OBJ := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_LIB_SRC))

@@ -7,9 +7,9 @@ MUT_JOBS ?= 6
 .PHONY: mutants mutants-ci
 
 mutants:
-	MUT_BUILD=$(MUT_BUILD) MUT_JOBS=$(MUT_JOBS) TB_JOBS=$(TB_JOBS) bash $(MUT_DIR)/run.sh
+	PYTHON_ENV=$(PYTHON_ENV) MUT_BUILD=$(MUT_BUILD) MUT_JOBS=$(MUT_JOBS) TB_JOBS=$(TB_JOBS) bash $(MUT_DIR)/run.sh
 
 # the check-node unit's rows alone, on its own testbench
 mutants-ci:
-	MUT_BUILD=$(MUT_BUILD)-cn MUT_BUILDS="cn-gf32 cn-gf64" MUT_JOBS=$(MUT_JOBS) TB_JOBS=$(TB_JOBS) \
+	PYTHON_ENV=$(PYTHON_ENV) MUT_BUILD=$(MUT_BUILD)-cn MUT_BUILDS="cn-gf32 cn-gf64" MUT_JOBS=$(MUT_JOBS) TB_JOBS=$(TB_JOBS) \
 	  bash $(MUT_DIR)/run.sh

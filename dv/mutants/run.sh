@@ -13,7 +13,8 @@
 # Environment: MUT_BUILD (build folder), MUT_JOBS (runs at once), TB_JOBS
 # (compile jobs of a build), MUT_BUILDS (builds to make, all four unless given),
 # MUT_BUILD_LIMIT and MUT_RUN_LIMIT (wall-clock
-# seconds), MUT_SEED, MUT_RECORD=0 to leave the table alone.
+# seconds), MUT_SEED, MUT_RECORD=0 to leave the table alone, PYTHON_ENV (the
+# project's Python environment, build/venv unless given).
 
 set -u -o pipefail
 
@@ -27,6 +28,8 @@ run_limit=${MUT_RUN_LIMIT:-900}
 seed=${MUT_SEED:-11}
 cn_seed=7
 record=${MUT_RECORD:-1}
+python_env=${PYTHON_ENV:-$root/build/venv}
+python=$python_env/bin/python
 read -r -a builds <<<"${MUT_BUILDS:-cn-gf32 cn-gf64 top-gf32 top-gf64}"
 
 mkdir -p "$build"
@@ -39,6 +42,11 @@ case "$build/" in
 esac
 tree=$build/tree
 
+if [[ ! -x "$python" ]]; then
+  echo "run.sh: no Python environment in $python_env, make python-env makes it" >&2
+  exit 2
+fi
+
 binary_of() {
   case "$1" in
     top-*) echo "$build/top/tb/${1#top-}/obj/Vfk_tb" ;;
@@ -49,7 +57,8 @@ binary_of() {
 # sub-makes take only the variables given here
 submake() {
   timeout "$1" env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL -u VARIANT -u SEED \
-    -u BUILD -u TESTS -u TB_JOBS make -C "$tree" "${@:2}"
+    -u BUILD -u TESTS -u TB_JOBS make -C "$tree" PYTHON_ENV="$python_env" \
+    PYTHON_REQUIREMENTS="$root/requirements.txt" "${@:2}"
 }
 
 # one run: a row on a build, or the unchanged copy when ID is "none"
@@ -137,7 +146,7 @@ attempt=0
 while :; do
   rm -rf "$stage.planted"
   cp -a "$stage" "$stage.planted"
-  python3 "$here/plant.py" "$stage.planted" --skip "$skip" >"$build/plant.tsv" || {
+  "$python" "$here/plant.py" "$stage.planted" --skip "$skip" >"$build/plant.tsv" || {
     echo "mutants: the rows could not be planted"
     exit 2
   }
@@ -173,7 +182,7 @@ while :; do
   [[ -z "$failed" ]] && break
 
   # rows named by a build error leave the copy, once
-  culprits=$(python3 "$here/draw.py" culprits "$build/plant.tsv" "$build"/logs/build-*.log)
+  culprits=$("$python" "$here/draw.py" culprits "$build/plant.tsv" "$build"/logs/build-*.log)
   if [[ $attempt -ge 1 || -z "$culprits" ]]; then
     break
   fi
@@ -199,7 +208,7 @@ for name in "${builds[@]}"; do
 done
 
 # unchanged copy first, then every planted row on every build that has its line
-python3 "$here/draw.py" jobs "$build" "${builds[@]}" >"$build/jobs.txt" || exit 2
+"$python" "$here/draw.py" jobs "$build" "${builds[@]}" >"$build/jobs.txt" || exit 2
 echo "mutants: $(grep -vc '^none' "$build/jobs.txt") mutant runs and $(grep -c '^none' "$build/jobs.txt") baseline runs, ${jobs} at once"
 MUT_BUILD=$build xargs -P "$jobs" -L 1 bash "$here/run.sh" job <"$build/jobs.txt" \
   >"$build/logs/runs.log" 2>&1
@@ -207,7 +216,7 @@ cat "$build"/runs/*.result >"$build/results.tsv" 2>/dev/null
 
 # rows noted as equivalent are proved again on every variant that uses their line
 rm -f "$build"/prove/*.result
-for id in $(python3 "$here/draw.py" ids --equivalent); do
+for id in $("$python" "$here/draw.py" ids --equivalent); do
   for name in "${builds[@]}"; do
     grep -qx "$id" "$build/sites-$name.txt" || continue
     variant=${name#*-}
@@ -225,5 +234,5 @@ done
 echo "mutants: wall time $((SECONDS - started))s"
 record_flag=()
 [[ $record -eq 1 ]] && record_flag=(--record)
-python3 "$here/draw.py" summary "$build" "${builds[@]}" "${record_flag[@]}" | tee "$build/summary.txt"
+"$python" "$here/draw.py" summary "$build" "${builds[@]}" "${record_flag[@]}" | tee "$build/summary.txt"
 exit "${PIPESTATUS[0]}"
