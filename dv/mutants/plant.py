@@ -19,7 +19,8 @@ import re
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import draw  # noqa: E402
+from draw import ROOT, closing  # noqa: E402
+from table import read_table  # noqa: E402
 
 PACKAGE_FILE = "rtl/fk_pkg.sv"
 
@@ -48,18 +49,6 @@ def number_of(ident):
     if not re.fullmatch(r"m\d+", ident) or int(ident[1:]) == 0:
         raise ValueError(f"row id {ident} is not m followed by a number")
     return int(ident[1:])
-
-
-def closing(code, start):
-    depth = 0
-    for index in range(start, len(code)):
-        if code[index] in "([{":
-            depth += 1
-        elif code[index] in ")]}":
-            depth -= 1
-            if depth == 0:
-                return index
-    return -1
 
 
 def condition_parts(code):
@@ -104,10 +93,10 @@ def case_item_parts(code):
 
 def rewrite(old, new, number):
     """The line that behaves as old, or as new when row number is selected."""
-    old_code, comment = draw.split_comment(old)
-    new_code, _ = draw.split_comment(new)
+    old_code, _, comment = old.partition("//")
+    new_code = new.partition("//")[0].strip()
     old_code = old_code.strip()
-    new_code = new_code.strip()
+    comment = "//" + comment if comment else ""
     chosen = f"fk_mutant_pkg::selected == {number}"
 
     old_parts = condition_parts(old_code)
@@ -204,34 +193,16 @@ def plant(tree, rows):
     return results
 
 
-def apply_literal(tree, row):
-    """Write the new text of one row into its line, for an equivalence proof."""
-    path = os.path.join(tree, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    index = locate(lines, row["old"], int(row["line"]))
-    if index is None:
-        raise SystemExit(f"plant: {row['file']} no longer holds {row['old']!r}")
-    raw = lines[index]
-    lines[index] = raw[:len(raw) - len(raw.lstrip())] + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
-
-
 def main():
     parser = argparse.ArgumentParser(description="plant the mutant table in a copy")
     parser.add_argument("tree")
     parser.add_argument("--skip", default="", help="row ids left out, separated by commas")
-    parser.add_argument("--literal", help="write the new text of this row alone, no selector")
     args = parser.parse_args()
     tree = os.path.realpath(args.tree)
-    if tree == draw.ROOT or not os.path.exists(os.path.join(tree, PACKAGE_FILE)):
+    if tree == ROOT or not os.path.exists(os.path.join(tree, PACKAGE_FILE)):
         raise SystemExit(f"plant: {args.tree} is not a copy of the repository")
-    if args.literal:
-        apply_literal(tree, draw.find_row(draw.read_table(), args.literal))
-        return
     skipped = set(filter(None, args.skip.split(",")))
-    rows = [row for row in draw.read_table() if row["id"] not in skipped]
+    rows = [row for row in read_table() if row["id"] not in skipped]
     order = {row["id"]: position for position, row in enumerate(rows)}
     for ident, state, line, reason in sorted(plant(tree, rows), key=lambda r: order[r[0]]):
         print(f"{ident}\t{state}\t{line}\t{reason}")

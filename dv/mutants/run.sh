@@ -182,7 +182,7 @@ while :; do
   [[ -z "$failed" ]] && break
 
   # rows named by a build error leave the copy, once
-  culprits=$("$python" "$here/draw.py" culprits "$build/plant.tsv" "$build"/logs/build-*.log)
+  culprits=$("$python" "$here/table.py" culprits "$build/plant.tsv" "$build"/logs/build-*.log)
   if [[ $attempt -ge 1 || -z "$culprits" ]]; then
     break
   fi
@@ -208,7 +208,7 @@ for name in "${builds[@]}"; do
 done
 
 # unchanged copy first, then every planted row on every build that has its line
-"$python" "$here/draw.py" jobs "$build" "${builds[@]}" >"$build/jobs.txt" || exit 2
+"$python" "$here/table.py" jobs "$build" "${builds[@]}" >"$build/jobs.txt" || exit 2
 echo "mutants: $(grep -vc '^none' "$build/jobs.txt") mutant runs and $(grep -c '^none' "$build/jobs.txt") baseline runs, ${jobs} at once"
 MUT_BUILD=$build xargs -P "$jobs" -L 1 bash "$here/run.sh" job <"$build/jobs.txt" \
   >"$build/logs/runs.log" 2>&1
@@ -216,7 +216,7 @@ cat "$build"/runs/*.result >"$build/results.tsv" 2>/dev/null
 
 # rows noted as equivalent are proved again on every variant that uses their line
 rm -f "$build"/prove/*.result
-for id in $("$python" "$here/draw.py" ids --equivalent); do
+for id in $("$python" "$here/table.py" equivalent); do
   for name in "${builds[@]}"; do
     grep -qx "$id" "$build/sites-$name.txt" || continue
     variant=${name#*-}
@@ -234,5 +234,5 @@ done
 echo "mutants: wall time $((SECONDS - started))s"
 record_flag=()
 [[ $record -eq 1 ]] && record_flag=(--record)
-"$python" "$here/draw.py" summary "$build" "${builds[@]}" "${record_flag[@]}" | tee "$build/summary.txt"
+"$python" "$here/table.py" summary "$build" "${builds[@]}" "${record_flag[@]}" | tee "$build/summary.txt"
 exit "${PIPESTATUS[0]}"
