@@ -31,11 +31,13 @@ TESTS ?=
 TB_COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 TB_COVERAGE_SRC := dv/coverage/fk_cov_file.sv dv/coverage/fk_cov_file.cpp
 
+TB_OPT_FAST ?= -O2
+
 TB_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall -Wno-fatal \
   --top-module fk_tb \
   --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000 -j $(TB_JOBS) \
   -Idv/tb -CFLAGS "-I$(abspath model)" -LDFLAGS "$(abspath $(TB_MODEL_LIB)) -lm" \
-  --MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" $(TB_COVERAGE_FLAGS)
+  --MAKEFLAGS "OPT_FAST=$(TB_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O2" $(TB_COVERAGE_FLAGS)
 
 .PHONY: test test-top rtlfer tb-build tb-codes
 

@@ -120,6 +120,29 @@ run_job() {
   echo "$id $name $test: $status ($((SECONDS - start))s) $evidence"
 }
 
+# The mutant builds compile their C++ at -O1, which takes about 40 % less time
+# than -O2 on the testbench's test program, a single coroutine of some 100,000
+# lines. The tests then run about a tenth slower. At -O0 they ran seven times
+# slower.
+build_one() {
+  local name=$1
+  local log=$build/logs/build-$1.log
+  local start=$SECONDS
+  case "$name" in
+    top-*)
+      submake "$build_limit" BUILD="$build/top" VARIANT="${name#top-}" TB_JOBS="$tb_jobs" \
+        TB_OPT_FAST=-O1 tb-build >"$log" 2>&1
+      ;;
+    cn-*)
+      submake "$build_limit" -f dv/unit/cn/cn.mk CN_BUILD="$build/cn" CN_JOBS="$tb_jobs" \
+        "$(binary_of "$name")" >"$log" 2>&1
+      ;;
+  esac
+  local rc=$?
+  echo "$rc" >"$build/logs/build-$name.rc"
+  echo "mutants: build $name exit $rc in $((SECONDS - start))s"
+}
+
 if [[ "${1:-}" == "job" ]]; then
   [[ $# -eq 4 ]] || { echo "usage: run.sh job ID BUILD TEST" >&2; exit 2; }
   run_job "$2" "$3" "$4"
@@ -156,26 +179,20 @@ while :; do
   mkdir -p "$tree"
   rsync -rlpc --delete "$stage.planted/" "$tree/"
 
-  # builds, one after the other with TB_JOBS compile jobs each
+  # builds side by side, the CN builds one after the other as they share their model objects
+  rm -f "$build"/logs/build-*.rc
+  cn_builds=()
+  for name in "${builds[@]}"; do
+    case "$name" in
+      cn-*) cn_builds+=("$name") ;;
+      *) build_one "$name" & ;;
+    esac
+  done
+  (for name in "${cn_builds[@]}"; do build_one "$name"; done) &
+  wait
   failed=""
   for name in "${builds[@]}"; do
-    log=$build/logs/build-$name.log
-    start=$SECONDS
-    case "$name" in
-      top-*)
-        submake "$build_limit" BUILD="$build/top" VARIANT="${name#top-}" TB_JOBS="$tb_jobs" \
-          tb-build >"$log" 2>&1
-        ;;
-      cn-*)
-        # the unit's makefile asks Verilator for every core, the wrapper's own job counts win
-        printf '#!/bin/sh\nexec verilator "$@" --build-jobs %s --verilate-jobs %s\n' "$tb_jobs" "$tb_jobs" >"$build/verilator-jobs"
-        chmod +x "$build/verilator-jobs"
-        submake "$build_limit" -f dv/unit/cn/cn.mk CN_BUILD="$build/cn" \
-          CN_VERILATOR="$build/verilator-jobs" "$(binary_of "$name")" >"$log" 2>&1
-        ;;
-    esac
-    rc=$?
-    echo "mutants: build $name exit $rc in $((SECONDS - start))s"
+    rc=$(cat "$build/logs/build-$name.rc" 2>/dev/null || echo 1)
     [[ $rc -ne 0 ]] && failed="$failed $name:$rc"
   done
   printf '%s\n' $failed >"$build/builds-failed.txt"
