@@ -31,7 +31,10 @@ TESTS ?=
 TB_COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 TB_COVERAGE_SRC := dv/coverage/fk_cov_file.sv dv/coverage/fk_cov_file.cpp
 
-TB_OPT_FAST ?= -O2
+# The testbench's test program is a single coroutine of some 100,000 lines of
+# C++, on which -O1 builds in about 40 % less time than -O2. The tests run
+# about a tenth slower.
+TB_OPT_FAST ?= -O1
 
 TB_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall -Wno-fatal \
   --top-module fk_tb \
