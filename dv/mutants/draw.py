@@ -45,6 +45,7 @@ UNIT_TESTS = [
     ("fk_", "random"),
 ]
 
+
 def closing(code, start):
     depth = 0
     for index in range(start, len(code)):
