@@ -14,6 +14,7 @@ include tools/tools.mk
 include formal/formal.mk
 include dv/dv.mk
 include model/model.mk
+include dv/unit/dm/dm_ctrl.mk
 include dv/unit/cn/cn.mk
 include dv/mutants/mutants.mk
 
