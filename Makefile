@@ -15,6 +15,7 @@ include formal/formal.mk
 include dv/dv.mk
 include model/model.mk
 include dv/unit/dm/dm_ctrl.mk
+include dv/tb/demod.mk
 include dv/unit/cn/cn.mk
 include dv/mutants/mutants.mk
 
