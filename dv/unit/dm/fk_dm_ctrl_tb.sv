@@ -633,6 +633,8 @@ module fk_dm_ctrl_tb;
     cycles = 0;
     restarts = 0;
     starts = 0;
+    rst_n = 1'b1;
+    #1;
     reset_block();
 
     test_reset_values();
