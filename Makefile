@@ -26,6 +26,8 @@ include dv/unit/cn/cn.mk
 include dv/mutants/mutants.mk
 include dv/unit/dm/dm_unit.mk
 include dv/unit/dm/dm_front.mk
+include dv/unit/dm/dm_ctrl.mk
+include dv/tb/demod.mk
 
 .PHONY: python-env
 
@@ -41,8 +43,8 @@ model-test codes $(CODE_TABLES) test-top tb-codes coverage mutants mutants-ci: |
 
 .PHONY: lint elab test test-demod
 
-# demodulator: its model's self-test and the unit testbenches against the model
-test-demod: dm-model-test test-dm-front test-dm-units
+# demodulator: its model's self-test, the unit testbenches and the top-level smoke run
+test-demod: dm-model-test test-dm-front test-dm-units test-dm-ctrl test-demod-top
 
 # each build alone and with the bound checkers
 LINT_RUNS := $(VARIANTS) $(VARIANTS:%=%-check)
@@ -50,7 +52,8 @@ lint_lists = -f rtl/fk_$(subst -check,,$1).f $(if $(findstring -check,$1),-f rtl
 
 lint: $(LINT_RUNS:%=$(BUILD)/lint/%.verilator.log) \
       $(LINT_RUNS:%=$(BUILD)/lint/%.slang.log) \
-      $(VARIANTS:%=$(BUILD)/lint/regs-%.log) lint-dm-front lint-dm-units
+      $(VARIANTS:%=$(BUILD)/lint/regs-%.log) lint-dm-front lint-dm-units \
+      lint-dm-ctrl lint-demod
 
 $(BUILD)/lint/%.verilator.log: $(RTL_SOURCES) lint/verilator.vlt
 	@mkdir -p $(@D)
