@@ -76,7 +76,10 @@ $(BUILD)/lint/regs-%.log: sw/fk_nbldpc_regs.h
 	  $(if $(filter gf64,$*),-DFK_NBLDPC_GF64) -fsyntax-only -x c - 2>&1 | tee $@
 
 # synthesis lint: latches, loops and drivers
-elab: $(VARIANTS:%=$(BUILD)/elab/%/lint.txt)
+elab: $(VARIANTS:%=$(BUILD)/elab/%/lint.txt) $(BUILD)/elab/demod/lint.txt
+
+$(BUILD)/elab/demod/lint.txt: $(RTL_SOURCES) $(ELAB_LINT)
+	$(ELAB_LINT) fk_demod rtl/fk_demod.f $(@D)
 
 $(BUILD)/elab/%/lint.txt: $(RTL_SOURCES) $(ELAB_LINT)
 	$(ELAB_LINT) $(TOP) rtl/fk_$*.f $(@D)
