@@ -63,9 +63,9 @@ Units
 
 Wrappers ``fk_ram_1r1w`` and ``fk_ram_1p`` hide the SRAM macros of the CN
 store and the gf64 input slots. The other arrays are flops by choice: the a
-posteriori memory because its read must see a write made at the same edge,
-which the seven-edge hazard spacing relies on, and the decision arrays, gf32
-input slots and code slots because several units read them in parallel.
+posteriori memory because its read register must take a write made at the same
+edge, which the seven-edge hazard spacing relies on, and the decision arrays,
+gf32 input slots and code slots because several units read them in parallel.
 
 Layer pipeline
 --------------
@@ -79,11 +79,12 @@ S0 never stalls. Signal names end in the stage in which they are valid.
    * - Stage
      - Work
    * - S0
-     - Issue after the scoreboard check. CN store read address and first-touch
-       read address registered at the end of S0.
+     - Issue after the scoreboard check. CN store, first-touch and
+       a posteriori read addresses registered at the end of S0.
    * - S1
      - Old message read. Old C2V recovery per lane. First-touch LLRs formed and
-       multiplied by h. A posteriori read address registered at the end of S1.
+       multiplied by h. A posteriori read, registered at the end of S1 with the
+       write of that edge forwarded.
    * - S2
      - A posteriori data, or first-touch data on a first-touch layer.
        Subtraction, 1-MF compares.
@@ -256,13 +257,17 @@ Hazards and scoreboard
 ----------------------
 
 Lane j of layer (b, r) addresses symbol (r + s[b][j]) mod Z of column block j.
-The a posteriori memory is a flop array with a registered read address, so a
-read sees a write made at the same edge. From a layer's read edge (end of S1)
-to its write edge (end of S8) there are seven edges, so a layer issued seven
-cycles after a writer reads the written value. The scoreboard keeps the lane
-addresses and enables of the layers in S1 to S6 and holds the issue stage while
-any enabled lane of the next layer matches one of them. First-touch layers read
-no stored LLR and never stall. The same spacing covers the decision arrays. A
+The a posteriori memory is a flop array. A lane's entry is read in S1, through
+the address that the descriptor pipe registered at the end of S0, and
+registered at the end of S1. A write to the same entry at that edge is taken
+into the read register in place of the stored word, so the read register holds
+what the entry holds after the edge. From a layer's read edge (end of S1) to its
+write edge (end of S8) there are seven edges, so a layer issued seven cycles
+after a writer takes the written value through the forwarding, and one issued
+later reads it from the entry. The scoreboard keeps the lane addresses and
+enables of the layers in S1 to S6 and holds the issue stage while any enabled
+lane of the next layer matches one of them. First-touch layers read no stored
+LLR and never stall. The same spacing covers the decision arrays. A
 writer writes its decisions at the end of its S10, and a layer issued seven
 cycles later reads them in its S4, which is the next cycle.
 

@@ -12,7 +12,8 @@ module fk_llr_bank
 );
 
   llr_vec_t [Z-1:0] entry;
-  addr_t            read_addr_q;
+  llr_vec_t         stored;
+  logic             forward;
 
   // entries
   for (genvar index = 0; index < Z; index++) begin : g_entry
@@ -23,20 +24,24 @@ module fk_llr_bank
     end
   end
 
-  // read from the flops through a registered address, so a read sees a write made at the same edge
-  always_ff @(posedge clk) begin
-    if (read_en) begin
-      read_addr_q <= read_addr;
+  // an address past the last entry reads zero
+  always_comb begin
+    stored = '0;
+    for (int index = 0; index < Z; index++) begin
+      if (read_addr == addr_t'(index)) begin
+        stored = stored | entry[index];
+      end
     end
   end
 
-  // an address past the last entry reads zero
-  always_comb begin
-    read_data = '0;
-    for (int index = 0; index < Z; index++) begin
-      if (read_addr_q == addr_t'(index)) begin
-        read_data = read_data | entry[index];
-      end
+  // The word is read in the cycle of its address and registered. A write at
+  // the same edge is forwarded, so the register holds what a read of the
+  // entries after that edge would give, and the hazard spacing is unchanged.
+  assign forward = write_en && write_addr == read_addr;
+
+  always_ff @(posedge clk) begin
+    if (read_en) begin
+      read_data <= forward ? write_data : stored;
     end
   end
 
