@@ -87,10 +87,10 @@ S0 never stalls. Signal names end in the stage in which they are valid.
        write of that edge forwarded.
    * - S2
      - A posteriori data, or first-touch data on a first-touch layer.
-       Subtraction, 1-MF compares.
+       Subtraction, 1-MF compares and select.
    * - S3
-     - 1-MF select, normalization, saturation, N2D, 0.75 scale. Lane outputs
-       registered at the end of S3.
+     - Normalization, saturation, N2D, 0.75 scale. Lane outputs registered at
+       the end of S3.
    * - S4
      - theta, 2-MF first stage. Decision array read and comparison with the
        reference symbols for the layer validity.
@@ -124,11 +124,11 @@ that select off the shared descriptor pipe, which fans out to every lane.
 
 The 1-MF splits the q symbols into groups of eight. In S2 each group compares
 all pairs of its members at once and selects its minimum one-hot, and the
-group minima are then compared in the same way. The group minima, their member
-indices and the one-hot winner among the groups are registered. S3 selects the
-least group minimum and the reference symbol from the winner, and then
-normalizes, saturates, permutes and scales. In every compare a tie goes to the
-lower index, so the reference symbol is the smallest symbol at the minimum.
+group minima are then compared in the same way. The winner among the groups
+selects the least group minimum and the reference symbol, which are registered
+at the end of S2 with the q values of Q. S3 normalizes, saturates, permutes and
+scales. In every compare a tie goes to the lower index, so the reference symbol
+is the smallest symbol at the minimum.
 
 Check-node unit
 ---------------

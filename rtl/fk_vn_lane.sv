@@ -18,7 +18,7 @@ module fk_vn_lane
     output msg_vec_t    vn_llr_v2c_s4
 );
 
-  // the 1-MF compares within groups of eight and across the group minima in S2 and selects in S3
+  // the 1-MF works on groups of eight and ends in S2
   localparam int unsigned GROUP_SIZE = 8;
   localparam int unsigned GROUPS = Q / GROUP_SIZE;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
@@ -43,11 +43,10 @@ module fk_vn_lane
   total_t   [GROUPS-1:0] group_min_s2;
   member_t  [GROUPS-1:0] group_member_s2;
   logic     [GROUPS-1:0] group_winner_s2;
+  total_t                total_min_s2;
+  sym_t                  zref_s2;
 
   total_t   [     Q-1:0] total_s3;
-  total_t   [GROUPS-1:0] group_min_s3;
-  member_t  [GROUPS-1:0] group_member_s3;
-  logic     [GROUPS-1:0] group_winner_s3;
   total_t                total_min_s3;
   sym_t                  zref_s3;
   msg_vec_t              norm_s3;
@@ -130,21 +129,20 @@ module fk_vn_lane
       .winner(group_winner_s2)
   );
 
-  always_ff @(posedge clk) begin
-    if (active_s2) begin
-      total_s3        <= total_s2;
-      group_min_s3    <= group_min_s2;
-      group_member_s3 <= group_member_s2;
-      group_winner_s3 <= group_winner_s2;
+  always_comb begin
+    total_min_s2 = '0;
+    zref_s2      = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      total_min_s2 = total_min_s2 | (group_min_s2[group] & {TOTAL_W{group_winner_s2[group]}});
+      zref_s2      = zref_s2 | ({group_t'(group), group_member_s2[group]} & {SYM_W{group_winner_s2[group]}});
     end
   end
 
-  always_comb begin
-    total_min_s3 = '0;
-    zref_s3      = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      total_min_s3 = total_min_s3 | (group_min_s3[group] & {TOTAL_W{group_winner_s3[group]}});
-      zref_s3      = zref_s3 | ({group_t'(group), group_member_s3[group]} & {SYM_W{group_winner_s3[group]}});
+  always_ff @(posedge clk) begin
+    if (active_s2) begin
+      total_s3     <= total_s2;
+      total_min_s3 <= total_min_s2;
+      zref_s3      <= zref_s2;
     end
   end
 

@@ -9,8 +9,8 @@ module fk_vn_lane_check
     input logic              active_s2,
     input logic              first_s2,
     input logic              desc_first_s2,
+    input logic [GROUPS-1:0] group_winner_s2,
     input logic              active_s3,
-    input logic [GROUPS-1:0] group_winner_s3,
     input msg_vec_t          vn_cn_v2c_s4,
     input msg_vec_t          vn_llr_v2c_s4
 );
@@ -58,7 +58,7 @@ module fk_vn_lane_check
   assert property (@(posedge clk) disable iff (!rst_n || !checking) active_s2 |-> first_s2 == desc_first_s2);
 
   a_one_winner :
-  assert property (@(posedge clk) disable iff (!rst_n || !checking) active_s3 |-> $onehot(group_winner_s3));
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) active_s2 |-> $onehot(group_winner_s2));
 
   // lane outputs of an enabled lane, one edge after S3
   a_reference_zero :
@@ -80,8 +80,8 @@ bind fk_vn_lane fk_vn_lane_check #(
     .active_s2      (active_s2),
     .first_s2       (first_s2),
     .desc_first_s2  (pipe_vn_desc_s2.first),
+    .group_winner_s2(group_winner_s2),
     .active_s3      (active_s3),
-    .group_winner_s3(group_winner_s3),
     .vn_cn_v2c_s4   (vn_cn_v2c_s4),
     .vn_llr_v2c_s4  (vn_llr_v2c_s4)
 );
