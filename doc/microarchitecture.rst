@@ -54,7 +54,7 @@ Units
      - One CN message per row of H, two-port memory.
    * - LLR update
      - ``fk_llr_update``
-     - V2C delay line, update units, D2N, banked a posteriori memory.
+     - D2N, V2C delay line, update units, banked a posteriori memory.
    * - Termination and output
      - ``fk_term_out``
      - Valid-layer counter, stop and squash, hard decisions, two decision
@@ -93,7 +93,8 @@ S0 never stalls. Signal names end in the stage in which they are valid.
        the end of S3.
    * - S4
      - theta, 2-MF first stage. Decision array read and comparison with the
-       reference symbols for the layer validity.
+       reference symbols for the layer validity. D2N of the unscaled V2C for
+       the update.
    * - S5
      - 2-MF second stage. L-MF ranking: pairwise compares of the m1 values
        and partial counts of the symbols ahead of each. Valid-layer counter
@@ -105,8 +106,9 @@ S0 never stalls. Signal names end in the stage in which they are valid.
      - Compressor entry slots and m1 look-up, z*. CN store write and the
        observation point.
    * - S8
-     - New C2V, update, D2N. A posteriori write at the end of S8 and the
-       observation point.
+     - New C2V, recovered with z* = z_j + theta of each lane and so already
+       in the normal domain, and update. A posteriori write at the end of S8
+       and the observation point.
    * - S9
      - Hard decision, first half of the argmin.
    * - S10

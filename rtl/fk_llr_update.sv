@@ -23,6 +23,7 @@ module fk_llr_update
   logic     [NB_MAX-1:0] active_s6;
   logic     [NB_MAX-1:0] active_s7;
 
+  msg_vec_t [NB_MAX-1:0] v2c_normal_s4;
   msg_vec_t [NB_MAX-1:0] v2c_s5;
   msg_vec_t [NB_MAX-1:0] v2c_s6;
   msg_vec_t [NB_MAX-1:0] v2c_s7;
@@ -32,7 +33,7 @@ module fk_llr_update
   sym_t     [NB_MAX-1:0] zref_s7;
   sym_t     [NB_MAX-1:0] zref_s8;
 
-  sym_t                  theta_s8;
+  sym_t     [NB_MAX-1:0] offset_s8;
   sym_t     [     L-1:0] cn_sym_s8;
   msg_t     [     L-1:0] cn_intr_s8;
   msg_t     [     L-1:0] cn_extr_s8;
@@ -59,11 +60,22 @@ module fk_llr_update
     end
   end
 
+  // D2N of the V2C in S4, so that the delay line carries it in the order of the memory
+  for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_d2n
+    fk_xor_permute #(
+        .WIDTH(MSG_W)
+    ) u_d2n (
+        .data_in (vn_llr_v2c_s4[lane]),
+        .shift   (vn_llr_zref_s4[lane]),
+        .data_out(v2c_normal_s4[lane])
+    );
+  end
+
   // V2C delay line, S4 to S8
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NB_MAX; lane++) begin
       if (active_s4[lane]) begin
-        v2c_s5[lane]  <= vn_llr_v2c_s4[lane];
+        v2c_s5[lane]  <= v2c_normal_s4[lane];
         zref_s5[lane] <= vn_llr_zref_s4[lane];
       end
       if (active_s5[lane]) begin
@@ -84,12 +96,21 @@ module fk_llr_update
   // new CN message
   always_ff @(posedge clk) begin
     if (cn_llr_write_s7.valid) begin
-      theta_s8    <= cn_llr_write_s7.theta;
       cn_sym_s8   <= cn_llr_write_s7.msg.sym;
       cn_intr_s8  <= cn_llr_write_s7.msg.intr;
       cn_extr_s8  <= cn_llr_write_s7.msg.extr;
       cn_pos_a_s8 <= cn_llr_write_s7.msg.pos_a;
       cn_pos_b_s8 <= cn_llr_write_s7.msg.pos_b;
+    end
+  end
+
+  // The offset of a lane's C2V recovery takes in its reference symbol, which
+  // gives the new C2V in the order of the memory and leaves no D2N for S8.
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NB_MAX; lane++) begin
+      if (active_s7[lane]) begin
+        offset_s8[lane] <= cn_llr_write_s7.theta ^ zref_s7[lane];
+      end
     end
   end
 
@@ -99,33 +120,23 @@ module fk_llr_update
 
   for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_lane
     msg_vec_t c2v_new_s8;
-    llr_vec_t sum_s8;
 
-    // new C2V in the delta domain
+    // new C2V
     fk_c2v_recover u_c2v_new (
         .sym   (cn_sym_s8),
         .intr  (cn_intr_s8),
         .extr  (cn_extr_s8),
         .pos_a (cn_pos_a_s8),
         .pos_b (cn_pos_b_s8),
-        .offset(theta_s8),
+        .offset(offset_s8[lane]),
         .lane  (lane_t'(lane)),
         .c2v   (c2v_new_s8)
     );
 
     // two 6-bit values stay below 127, so the sum needs no clamp
-    for (genvar e = 0; e < Q; e++) begin : g_sum
-      assign sum_s8[e] = llr_t'(v2c_s8[lane][e]) + llr_t'(c2v_new_s8[e]);
+    for (genvar x = 0; x < Q; x++) begin : g_sum
+      assign llr_new_s8[lane][x] = llr_t'(v2c_s8[lane][x]) + llr_t'(c2v_new_s8[x]);
     end
-
-    // D2N
-    fk_xor_permute #(
-        .WIDTH(LLR_W)
-    ) u_d2n (
-        .data_in (sum_s8),
-        .shift   (zref_s8[lane]),
-        .data_out(llr_new_s8[lane])
-    );
 
     // a posteriori bank
     fk_llr_bank u_bank (
