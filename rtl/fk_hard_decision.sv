@@ -17,42 +17,11 @@ module fk_hard_decision
   localparam int unsigned KEPT = 4;
   localparam int unsigned QUARTERS = Q / 4;
   localparam int unsigned SECOND_GROUP = QUARTERS / KEPT;
+  localparam int unsigned KEY_W = LLR_W + 1;
 
-  // a candidate that is not the reference symbol loses a tie on its LLR
-  typedef struct packed {
-    llr_t value;
-    logic other;
-    sym_t symbol;
-  } candidate_t;
-
-  // The group is compared pairwise in one level rather than as a tree of
-  // two, to halve the depth. A remaining tie goes to the lower symbol.
-  function automatic candidate_t pick(candidate_t [3:0] group, int unsigned count);
-    logic [3:0][LLR_W:0] key;
-    logic [3:0] win;
-    candidate_t picked;
-    for (int unsigned i = 0; i < 4; i++) begin
-      key[i] = {group[i].value, group[i].other};
-    end
-    win = '0;
-    picked = '0;
-    for (int unsigned i = 0; i < count; i++) begin
-      win[i] = 1'b1;
-      for (int unsigned j = 0; j < count; j++) begin
-        if (j < i) begin
-          win[i] = win[i] && key[i] < key[j];
-        end else if (j > i) begin
-          win[i] = win[i] && !(key[j] < key[i]);
-        end
-      end
-    end
-    for (int unsigned i = 0; i < count; i++) begin
-      if (win[i]) begin
-        picked = picked | group[i];
-      end
-    end
-    return picked;
-  endfunction
+  // the low key bit is set for every symbol but the reference, so that the
+  // reference wins a tie on its LLR; a remaining tie goes to the lower symbol
+  typedef logic [KEY_W-1:0] key_t;
 
   // write-back registered at the end of S8
   logic valid_s9;
@@ -80,33 +49,44 @@ module fk_hard_decision
   end
 
   // first part of the argmin in S9
-  candidate_t [NB_MAX-1:0][KEPT-1:0] kept_s9;
+  key_t [NB_MAX-1:0][KEPT-1:0] kept_key_s9;
+  sym_t [NB_MAX-1:0][KEPT-1:0] kept_symbol_s9;
 
   for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_first
-    candidate_t [Q-1:0] start;
-    candidate_t [QUARTERS-1:0] quarter;
+    key_t [Q-1:0] start_key;
+    sym_t [Q-1:0] start_symbol;
+    key_t [QUARTERS-1:0] quarter_key;
+    sym_t [QUARTERS-1:0] quarter_symbol;
 
     for (genvar a = 0; a < Q; a++) begin : g_symbol
-      assign start[a] = '{
-              value: llr_s9[lane][a],
-              other: zref_s9[lane] != sym_t'(a),
-              symbol: sym_t'(a)
-          };
+      assign start_key[a]    = {llr_s9[lane][a], zref_s9[lane] != sym_t'(a)};
+      assign start_symbol[a] = sym_t'(a);
     end
 
     for (genvar k = 0; k < QUARTERS; k++) begin : g_quarter
-      assign quarter[k] = pick(start[4*k+:4], 4);
+      fk_min_select #(
+          .COUNT(4),
+          .WIDTH(KEY_W),
+          .TAG_W(SYM_W)
+      ) u_quarter_min (
+          .value    (start_key[4*k+:4]),
+          .tag      (start_symbol[4*k+:4]),
+          .min_value(quarter_key[k]),
+          .min_tag  (quarter_symbol[k])
+      );
     end
 
     for (genvar k = 0; k < KEPT; k++) begin : g_kept
-      candidate_t [3:0] group;
-
-      always_comb begin
-        group = '0;
-        group[SECOND_GROUP-1:0] = quarter[SECOND_GROUP*k+:SECOND_GROUP];
-      end
-
-      assign kept_s9[lane][k] = pick(group, SECOND_GROUP);
+      fk_min_select #(
+          .COUNT(SECOND_GROUP),
+          .WIDTH(KEY_W),
+          .TAG_W(SYM_W)
+      ) u_kept_min (
+          .value    (quarter_key[SECOND_GROUP*k+:SECOND_GROUP]),
+          .tag      (quarter_symbol[SECOND_GROUP*k+:SECOND_GROUP]),
+          .min_value(kept_key_s9[lane][k]),
+          .min_tag  (kept_symbol_s9[lane][k])
+      );
     end
   end
 
@@ -115,7 +95,8 @@ module fk_hard_decision
   logic tag_s10;
   logic [NB_MAX-1:0] lane_en_s10;
   addr_t [NB_MAX-1:0] addr_s10;
-  candidate_t [NB_MAX-1:0][KEPT-1:0] kept_s10;
+  key_t [NB_MAX-1:0][KEPT-1:0] kept_key_s10;
+  sym_t [NB_MAX-1:0][KEPT-1:0] kept_symbol_s10;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,21 +107,30 @@ module fk_hard_decision
   end
 
   always_ff @(posedge clk) begin
-    tag_s10     <= tag_s9;
-    lane_en_s10 <= lane_en_s9;
-    addr_s10    <= addr_s9;
-    kept_s10    <= kept_s9;
+    tag_s10         <= tag_s9;
+    lane_en_s10     <= lane_en_s9;
+    addr_s10        <= addr_s9;
+    kept_key_s10    <= kept_key_s9;
+    kept_symbol_s10 <= kept_symbol_s9;
   end
 
   // second part of the argmin in S10
   for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_second
-    candidate_t picked;
+    key_t picked_key;
 
-    assign picked = pick(kept_s10[lane], KEPT);
-    assign decision_write_sym[lane] = picked.symbol;
+    fk_min_select #(
+        .COUNT(KEPT),
+        .WIDTH(KEY_W),
+        .TAG_W(SYM_W)
+    ) u_picked_min (
+        .value    (kept_key_s10[lane]),
+        .tag      (kept_symbol_s10[lane]),
+        .min_value(picked_key),
+        .min_tag  (decision_write_sym[lane])
+    );
 
     logic unused_picked;
-    assign unused_picked = ^{picked.value, picked.other};
+    assign unused_picked = ^picked_key;
   end
 
   assign decision_write_valid   = valid_s10;
