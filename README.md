@@ -126,18 +126,21 @@ decisions satisfy every check.
 
 | Figure (`make synth`, slow corner, 96 MHz) | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.01 ns | +0.31 ns | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.64 ns | -2.03 ns | |
-| Critical path after repair | VN lane S3 (`group_winner_s3` to `vn_cn_v2c_s4`) | VN lane S2 (`first_s2` to `group_winner_s3`) | |
-| Cells (registers), area | 2.08 M (357 k), 34.0 mm² | 3.04 M (554 k), 60.8 mm² | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.03 ns | +1.02 ns | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.21 ns | -1.48 ns | |
+| Critical path after repair | VN lane S2 (`first_s2` to `zref_s3`) | VN lane S3 (`total_min_s3` to `vn_cn_v2c_s4`) | |
+| Cells (registers), area | 2.10 M (363 k), 34.5 mm² | 3.02 M (560 k), 60.8 mm² | |
+| Run time on 2 threads, peak memory | 12 minutes, 5.1 GB | 16 minutes, 8.0 GB | |
 
 The synthesis constraints hold 1 ns of the period back as setup uncertainty,
-so that a path that meets there keeps that much for layout. The paths that
-miss before repair are the first-touch read of the gf32 input slots
-(`read_lane_addr_s1` to `ingest_vn_llr_s2`, a 31-to-1 word select per lane),
-the a posteriori read into the gf64 VN lane's S2, and the VN lane's S3. These
-are logic paths, not pure fan-out nets, and they meet only after the tool's
-repair (see the known issues).
+so that a path that meets there keeps that much for layout. The tool spends
+any slack beyond that margin on area, so both builds end a few hundredths of
+a nanosecond above it. The next paths after repair are as close: the VN
+lane's S2 and S3 on both builds, the read of the old message into the gf64
+lane's S1, and the first-touch read of the gf32 input slots (`read_slot_s1` to
+`ingest_vn_llr_s2`). Before repair the worst paths are the VN lane's S2
+(`first_s2` to `total_min_s3`) on gf32 and its S3 on gf64. These are logic
+paths, not pure fan-out nets, and they meet only after the tool's repair.
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
@@ -186,20 +189,17 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   of the decoding-algorithm chapter). Only the gf32 channel scale of three
   times the bit LLR was kept, which narrowed the gf32 gap from 0.28 dB. The
   sweeps point to the compression of the messages to L entries as the limit.
-- gf64 keeps 0.31 ns of setup slack after the synthesis tool's repair, not the
-  1 ns that layout needs (`make synth`). The path is the VN lane's S2: the
-  a posteriori or first-touch word select, L - R, and the group minima of the
-  1-MF, with the VN lane's S3 close behind. Two rebalances of the lane were
-  made (all-pairs compares with one-hot selects, then a copy of the
-  first-touch flag per group and the scale before the permute, which was
-  worse and was not kept). The path is that close to the clock that an
-  unrelated change moves it: with the hard decision's argmin built from the
-  shared minimum selector, gf64 missed the clock by 0.06 ns on the same path
-  (`make synth`), so that change was taken back.
-- The hard decision keeps its own four-way pick, which repeats the logic of
-  `fk_min_select`, for the reason above.
-- Before the tool's repair the netlists miss by 2.64 ns (gf32, the
-  first-touch read of the input slots) and 2.03 ns (gf64, the VN lane's S2).
+- Both builds keep the 1 ns margin after repair, but because the synthesis
+  tool trades the slack beyond it for area, `make synth` shows that the
+  margin holds and not how much more the logic could give. The APB read of
+  the code slot tables (`paddr` to `table_rdata_q`, a port path) is the
+  closest path outside the decoding pipeline, and it moves with changes that
+  do not touch it. With the margin held back, gf64 kept +0.18 ns on it before
+  the a posteriori read moved to S1, -0.28 ns in a run of an intermediate
+  state of that change (the a posteriori read and the lane's select moved,
+  the update's D2N not yet), and +0.08 ns on the current RTL.
+- Before the tool's repair the netlists miss by 2.21 ns (gf32, the VN lane's
+  S2) and 1.48 ns (gf64, the VN lane's S3).
   These are logic paths, not pure fan-out nets.
 - `s_axis_tready` depends on `s_axis_tlast` in the same cycle, because a tlast
   beat must be refused while its frame cannot start. The ingest's own
@@ -250,7 +250,21 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   against `s_axis_tdata`, no proof covers the gf64 metric store, and the
   latency proof covers the output side only.
 - The synthesis tool warns (MAP-008) of a multiplexer in front of a register
-  it takes for a synchronizer. Its source has not been found.
-- Area is 34.0 mm² (gf32) and 60.8 mm² (gf64), mostly flops of the
+  it takes for the first stage of a synchronizer, on both builds. The
+  warning comes from the port gate `ports_open` through `s_axis_tready`. It
+  goes away when the gate is tied high or left out of `s_axis_tready`, and
+  it stays when the rst_n false path is removed from the constraints, when
+  the gate register takes the synchronizer's output as its data, when
+  `s_axis_tlast` is left out of `s_axis_tready`, and when the FRAMES_IN
+  count or the input slot release is cut (runs of the reduced gf32 build).
+  Asked to copy the registers of `fk_ingest`, the tool leaves `frame_q` and
+  the other registers that the handshake loads single, for a reason that
+  covers registers behind an untimed input. It seems to take `ports_open`,
+  whose register falls only through its asynchronous clear, for such an
+  input. The register that the warning is about has not been named. By
+  reading the design, no hazard follows, because `ports_open` falls only
+  with the internal reset, which clears the registers behind it at the same
+  time, and rises on a clock edge.
+- Area is 34.5 mm² (gf32) and 60.8 mm² (gf64), mostly flops of the
   a posteriori memory and input slots, which the microarchitecture keeps in
-  flops so a read sees a same-edge write.
+  flops so a read register can take a same-edge write.
