@@ -54,7 +54,7 @@ Units
      - One CN message per row of H, two-port memory.
    * - LLR update
      - ``fk_llr_update``
-     - V2C delay line, update units, D2N, banked a posteriori memory.
+     - D2N, V2C delay line, update units, banked a posteriori memory.
    * - Termination and output
      - ``fk_term_out``
      - Valid-layer counter, stop and squash, hard decisions, two decision
@@ -63,9 +63,9 @@ Units
 
 Wrappers ``fk_ram_1r1w`` and ``fk_ram_1p`` hide the SRAM macros of the CN
 store and the gf64 input slots. The other arrays are flops by choice: the a
-posteriori memory because its read must see a write made at the same edge,
-which the seven-edge hazard spacing relies on, and the decision arrays, gf32
-input slots and code slots because several units read them in parallel.
+posteriori memory because its read register must take a write made at the same
+edge, which the seven-edge hazard spacing relies on, and the decision arrays,
+gf32 input slots and code slots because several units read them in parallel.
 
 Layer pipeline
 --------------
@@ -79,20 +79,22 @@ S0 never stalls. Signal names end in the stage in which they are valid.
    * - Stage
      - Work
    * - S0
-     - Issue after the scoreboard check. CN store read address and first-touch
-       read address registered at the end of S0.
+     - Issue after the scoreboard check. CN store, first-touch and
+       a posteriori read addresses registered at the end of S0.
    * - S1
      - Old message read. Old C2V recovery per lane. First-touch LLRs formed and
-       multiplied by h. A posteriori read address registered at the end of S1.
+       multiplied by h. A posteriori read, registered at the end of S1 with the
+       write of that edge forwarded.
    * - S2
      - A posteriori data, or first-touch data on a first-touch layer.
-       Subtraction, 1-MF compares.
+       Subtraction, 1-MF compares and select.
    * - S3
-     - 1-MF select, normalization, saturation, N2D, 0.75 scale. Lane outputs
-       registered at the end of S3.
+     - Normalization, saturation, N2D, 0.75 scale. Lane outputs registered at
+       the end of S3.
    * - S4
      - theta, 2-MF first stage. Decision array read and comparison with the
-       reference symbols for the layer validity.
+       reference symbols for the layer validity. D2N of the unscaled V2C for
+       the update.
    * - S5
      - 2-MF second stage. L-MF ranking: pairwise compares of the m1 values
        and partial counts of the symbols ahead of each. Valid-layer counter
@@ -104,8 +106,9 @@ S0 never stalls. Signal names end in the stage in which they are valid.
      - Compressor entry slots and m1 look-up, z*. CN store write and the
        observation point.
    * - S8
-     - New C2V, update, D2N. A posteriori write at the end of S8 and the
-       observation point.
+     - New C2V, recovered with z* = z_j + theta of each lane and so already
+       in the normal domain, and update. A posteriori write at the end of S8
+       and the observation point.
    * - S9
      - Hard decision, first half of the argmin.
    * - S10
@@ -123,11 +126,11 @@ that select off the shared descriptor pipe, which fans out to every lane.
 
 The 1-MF splits the q symbols into groups of eight. In S2 each group compares
 all pairs of its members at once and selects its minimum one-hot, and the
-group minima are then compared in the same way. The group minima, their member
-indices and the one-hot winner among the groups are registered. S3 selects the
-least group minimum and the reference symbol from the winner, and then
-normalizes, saturates, permutes and scales. In every compare a tie goes to the
-lower index, so the reference symbol is the smallest symbol at the minimum.
+group minima are then compared in the same way. The winner among the groups
+selects the least group minimum and the reference symbol, which are registered
+at the end of S2 with the q values of Q. S3 normalizes, saturates, permutes and
+scales. In every compare a tie goes to the lower index, so the reference symbol
+is the smallest symbol at the minimum.
 
 Check-node unit
 ---------------
@@ -256,13 +259,17 @@ Hazards and scoreboard
 ----------------------
 
 Lane j of layer (b, r) addresses symbol (r + s[b][j]) mod Z of column block j.
-The a posteriori memory is a flop array with a registered read address, so a
-read sees a write made at the same edge. From a layer's read edge (end of S1)
-to its write edge (end of S8) there are seven edges, so a layer issued seven
-cycles after a writer reads the written value. The scoreboard keeps the lane
-addresses and enables of the layers in S1 to S6 and holds the issue stage while
-any enabled lane of the next layer matches one of them. First-touch layers read
-no stored LLR and never stall. The same spacing covers the decision arrays. A
+The a posteriori memory is a flop array. A lane's entry is read in S1, through
+the address that the descriptor pipe registered at the end of S0, and
+registered at the end of S1. A write to the same entry at that edge is taken
+into the read register in place of the stored word, so the read register holds
+what the entry holds after the edge. From a layer's read edge (end of S1) to its
+write edge (end of S8) there are seven edges, so a layer issued seven cycles
+after a writer takes the written value through the forwarding, and one issued
+later reads it from the entry. The scoreboard keeps the lane addresses and
+enables of the layers in S1 to S6 and holds the issue stage while any enabled
+lane of the next layer matches one of them. First-touch layers read no stored
+LLR and never stall. The same spacing covers the decision arrays. A
 writer writes its decisions at the end of its S10, and a layer issued seven
 cycles later reads them in its S4, which is the next cycle.
 
