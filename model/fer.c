@@ -16,6 +16,9 @@ typedef struct {
   int frames;
   int threads;
   int with_float;
+  int fixed_cn;
+  int float_cn;
+  int float_tau;
   unsigned long long seed;
   int point;
   double ebn0;
@@ -30,6 +33,15 @@ typedef struct {
   long float_errors;
   long float_iters;
 } worker_t;
+
+enum { CN_SHORT, CN_EXACT, CN_NONE };
+
+static int parse_cn(const char *text, int none_ok) {
+  if (!strcmp(text, "short")) return CN_SHORT;
+  if (!strcmp(text, "exact")) return CN_EXACT;
+  if (none_ok && !strcmp(text, "none")) return CN_NONE;
+  return -1;
+}
 
 static unsigned long long mix(unsigned long long x) {
   x += 0x9e3779b97f4a7c15ULL;
@@ -52,20 +64,24 @@ static void *work(void *arg) {
     fk_chan_random_codeword(run->code, (int)(key & 0x7fffffff), x);
     fk_chan_awgn_real(run->code, x, run->ebn0, mix(key), chan, llr);
 
-    fk_status_t status;
-    if (fk_decode_core(&run->field, &run->tables, run->imax, run->tau, chan, NULL, dec,
-                       &status)) {
-      fprintf(stderr, "fer: decoder rejected the code tables\n");
-      exit(2);
-    }
     int wrong = 0;
-    for (int n = 0; n < n_total; n++) wrong += dec[n] != x[n];
-    w->fixed_errors += wrong != 0;
-    w->fixed_iters += status.iters;
-    w->fixed_converged += status.converged;
+    if (run->fixed_cn != CN_NONE) {
+      fk_status_t status;
+      if (fk_decode_opt(&run->field, &run->tables, run->imax, run->tau,
+                        run->fixed_cn == CN_EXACT ? fk_minmax_cn : NULL, chan, NULL, dec,
+                        &status)) {
+        fprintf(stderr, "fer: decoder rejected the code tables\n");
+        exit(2);
+      }
+      for (int n = 0; n < n_total; n++) wrong += dec[n] != x[n];
+      w->fixed_errors += wrong != 0;
+      w->fixed_iters += status.iters;
+      w->fixed_converged += status.converged;
+    }
 
     if (!run->with_float) continue;
-    w->float_iters += fk_float_decode(&run->field, &run->tables, run->imax, llr, dec);
+    w->float_iters += fk_float_decode(&run->field, &run->tables, run->imax,
+                                      run->float_cn == CN_SHORT, run->float_tau, llr, dec);
     wrong = 0;
     for (int n = 0; n < n_total; n++) wrong += dec[n] != x[n];
     w->float_errors += wrong != 0;
@@ -107,7 +123,8 @@ static int parse_points(const char *text, double *ebn0) {
 static void usage(void) {
   fprintf(stderr,
           "usage: fer --code FILE --ebn0 START:STEP:STOP|LIST [--frames N] [--imax N]\n"
-          "           [--tau N] [--seed N] [--threads N] [--float 0|1]\n");
+          "           [--tau N] [--seed N] [--threads N] [--float 0|1]\n"
+          "           [--fixed-cn short|exact|none] [--float-cn exact|short] [--float-tau N]\n");
   exit(2);
 }
 
@@ -122,6 +139,8 @@ int main(int argc, char **argv) {
   run.tau = 0;
   run.seed = 1;
   run.with_float = 1;
+  run.fixed_cn = CN_SHORT;
+  run.float_cn = CN_EXACT;
   run.threads = (int)sysconf(_SC_NPROCESSORS_ONLN);
 
   for (int i = 1; i < argc; i++) {
@@ -143,6 +162,14 @@ int main(int argc, char **argv) {
       run.seed = strtoull(val, NULL, 10);
     } else if (!strcmp(opt, "--float")) {
       run.with_float = atoi(val);
+    } else if (!strcmp(opt, "--fixed-cn")) {
+      run.fixed_cn = parse_cn(val, 1);
+      if (run.fixed_cn < 0) usage();
+    } else if (!strcmp(opt, "--float-cn")) {
+      run.float_cn = parse_cn(val, 0);
+      if (run.float_cn < 0) usage();
+    } else if (!strcmp(opt, "--float-tau")) {
+      run.float_tau = atoi(val);
     } else if (!strcmp(opt, "--threads")) {
       run.threads = atoi(val);
     } else {
@@ -167,9 +194,16 @@ int main(int argc, char **argv) {
   int m_total = run.tables.mb * run.field.z;
   if (run.tau <= 0) run.tau = m_total;
 
+  static const char *cn_name[] = {"short", "exact", "none"};
   printf("# code %s: q %d, N %d, K %d, rate %.4f, imax %d, tau %d, seed %llu\n", path, q,
          fk_chan_code_n(run.code), fk_chan_code_k(run.code), fk_chan_rate(run.code), run.imax,
          run.tau < m_total ? run.tau : m_total, run.seed);
+  printf("# fixed cn %s; float cn %s, stop %s\n", cn_name[run.fixed_cn],
+         run.with_float ? cn_name[run.float_cn] : "none",
+         run.float_tau > 0 ? "on valid layers" : "on the syndrome");
+  if (run.float_tau > 0) {
+    printf("# float tau %d\n", run.float_tau < m_total ? run.float_tau : m_total);
+  }
   printf("# %7s %8s %12s %10s %12s %10s %10s\n", "ebn0_db", "frames", "fer_fixed", "it_fixed",
          "fer_float", "it_float", "conv_fixed");
   fflush(stdout);
@@ -195,16 +229,19 @@ int main(int argc, char **argv) {
       total.float_errors += workers[i].float_errors;
       total.float_iters += workers[i].float_iters;
     }
-    if (run.with_float) {
-      printf("  %7.3f %8d %12.4e %10.3f %12.4e %10.3f %10ld\n", run.ebn0, run.frames,
-             (double)total.fixed_errors / run.frames, (double)total.fixed_iters / run.frames,
-             (double)total.float_errors / run.frames, (double)total.float_iters / run.frames,
-             total.fixed_converged);
-    } else {
-      printf("  %7.3f %8d %12.4e %10.3f %12s %10s %10ld\n", run.ebn0, run.frames,
-             (double)total.fixed_errors / run.frames, (double)total.fixed_iters / run.frames, "-",
-             "-", total.fixed_converged);
+    char fixed_fer[16] = "-", fixed_it[16] = "-", float_fer[16] = "-", float_it[16] = "-";
+    char fixed_conv[16] = "-";
+    if (run.fixed_cn != CN_NONE) {
+      snprintf(fixed_fer, sizeof(fixed_fer), "%.4e", (double)total.fixed_errors / run.frames);
+      snprintf(fixed_it, sizeof(fixed_it), "%.3f", (double)total.fixed_iters / run.frames);
+      snprintf(fixed_conv, sizeof(fixed_conv), "%ld", total.fixed_converged);
     }
+    if (run.with_float) {
+      snprintf(float_fer, sizeof(float_fer), "%.4e", (double)total.float_errors / run.frames);
+      snprintf(float_it, sizeof(float_it), "%.3f", (double)total.float_iters / run.frames);
+    }
+    printf("  %7.3f %8d %12s %10s %12s %10s %10s\n", run.ebn0, run.frames, fixed_fer, fixed_it,
+           float_fer, float_it, fixed_conv);
     fflush(stdout);
   }
   free(workers);

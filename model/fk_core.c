@@ -240,6 +240,12 @@ static void issue_offsets(fk_trace_t *trace, int z) {
 
 int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int tau,
                    const int *chan, fk_trace_t *trace, int *dec, fk_status_t *status) {
+  return fk_decode_opt(field, code, imax, tau, NULL, chan, trace, dec, status);
+}
+
+int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int imax, int tau,
+                  fk_exact_cn_t exact, const int *chan, fk_trace_t *trace, int *dec,
+                  fk_status_t *status) {
   int q = field->q;
   int z = field->z;
   int nb = code->nb;
@@ -253,10 +259,13 @@ int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int
   int(*post)[FK_Q_CAP] = malloc(sizeof(*post) * n_total);
   fk_msg_t *store = malloc(sizeof(fk_msg_t) * m_total);
   int *hard = malloc(sizeof(int) * n_total);
-  if (!post || !store || !hard || (trace && trace_alloc(trace, layer_cap, nb, q))) {
+  short(*full)[FK_NB_CAP][FK_Q_CAP] = exact ? malloc(sizeof(*full) * m_total) : NULL;
+  if (!post || !store || !hard || (exact && !full) ||
+      (trace && trace_alloc(trace, layer_cap, nb, q))) {
     free(post);
     free(store);
     free(hard);
+    free(full);
     return -1;
   }
 
@@ -285,7 +294,9 @@ int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int
     for (int j = 0; j < nb; j++) {
       int addr = (rr + code->shift[b][j]) % z;
       symbol[j] = j * z + addr;
-      if (iter > 0) {
+      if (iter > 0 && exact) {
+        for (int a = 0; a < q; a++) r[a] = full[row][j][a];
+      } else if (iter > 0) {
         fk_c2v_core(field, &store[row], j, r);
       } else {
         memset(r, 0, sizeof(r));
@@ -309,6 +320,18 @@ int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int
     fk_cn_core(field, nb, (const int(*)[FK_Q_CAP])qs, zref, &msg);
     store[row] = msg;
 
+    /* exact messages over every symbol, for the error-rate comparison only */
+    if (exact) {
+      float values[FK_NB_CAP][FK_Q_CAP], delta[FK_NB_CAP][FK_Q_CAP];
+      for (int j = 0; j < nb; j++) {
+        for (int e = 0; e < q; e++) values[j][e] = (float)qs[j][e];
+      }
+      exact(q, nb, (const float(*)[FK_Q_CAP])values, delta);
+      for (int j = 0; j < nb; j++) {
+        for (int e = 0; e < q; e++) full[row][j][e ^ msg.zstar[j]] = (short)delta[j][e];
+      }
+    }
+
     /* validity against the decisions left by earlier layers */
     int valid = (msg.theta == 0);
     if (!fk_first_touch(t, z)) {
@@ -317,7 +340,11 @@ int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int
 
     /* update and hard decision */
     for (int j = 0; j < nb; j++) {
-      fk_c2v_core(field, &msg, j, r);
+      if (exact) {
+        for (int a = 0; a < q; a++) r[a] = full[row][j][a];
+      } else {
+        fk_c2v_core(field, &msg, j, r);
+      }
       int *lnew = post[symbol[j]];
       int best = 0;
       for (int a = 0; a < q; a++) {
@@ -360,5 +387,6 @@ int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int
   free(post);
   free(store);
   free(hard);
+  free(full);
   return 0;
 }

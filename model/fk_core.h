@@ -72,12 +72,29 @@ void fk_c2v_core(const fk_field_t *field, const fk_msg_t *msg, int lane, int *r)
 int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int tau,
                    const int *chan, fk_trace_t *trace, int *dec, fk_status_t *status);
 void fk_trace_free(fk_trace_t *trace);
+/* exact min-max check node over nb lanes of delta-domain inputs */
+typedef void (*fk_exact_cn_t)(int q, int nb, const float (*qs)[FK_Q_CAP],
+                              float (*delta)[FK_Q_CAP]);
+
+/*
+ * as fk_decode_core; a non-null exact replaces the compressed message with the
+ * exact min-max one that it computes
+ */
+int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int imax, int tau,
+                  fk_exact_cn_t exact, const int *chan, fk_trace_t *trace, int *dec,
+                  fk_status_t *status);
 
 /* out(e) = min over e1 of max(a(e1), b(e + e1)) */
 void fk_minmax_conv(int q, const float *a, const float *b, float *out);
 
-/* floating-point min-max reference, dec as above, returns the iterations run */
-int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
-                    const double *llr, int *dec);
+void fk_minmax_cn(int q, int nb, const float (*qs)[FK_Q_CAP], float (*delta)[FK_Q_CAP]);
+
+/*
+ * floating-point min-max reference, dec as above, returns the iterations run;
+ * compress applies the fixed-point compression and recovery to real values, and
+ * tau > 0 stops on the valid-layer rule instead of the syndrome
+ */
+int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax, int compress,
+                    int tau, const double *llr, int *dec);
 
 #endif

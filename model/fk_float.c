@@ -58,6 +58,36 @@ void fk_minmax_conv(int q, const float *a, const float *b, float *out) {
   conv_sorted(q, a, order_a, b, order_b, out, NULL);
 }
 
+/* exact min-max check node: delta[j](e) over the paths of the other lanes */
+void fk_minmax_cn(int q, int nb, const float (*qs)[FK_Q_CAP], float (*delta)[FK_Q_CAP]) {
+  static _Thread_local float fwd[FK_NB_CAP][FK_Q_CAP], bwd[FK_NB_CAP][FK_Q_CAP];
+  static _Thread_local int qs_order[FK_NB_CAP][FK_Q_CAP];
+  static _Thread_local int fwd_order[FK_NB_CAP][FK_Q_CAP], bwd_order[FK_NB_CAP][FK_Q_CAP];
+
+  for (int j = 0; j < nb; j++) sort_index(q, qs[j], qs_order[j]);
+  memcpy(fwd[0], qs[0], sizeof(float) * q);
+  memcpy(fwd_order[0], qs_order[0], sizeof(int) * q);
+  for (int j = 1; j < nb; j++) {
+    conv_sorted(q, fwd[j - 1], fwd_order[j - 1], qs[j], qs_order[j], fwd[j], fwd_order[j]);
+  }
+  memcpy(bwd[nb - 1], qs[nb - 1], sizeof(float) * q);
+  memcpy(bwd_order[nb - 1], qs_order[nb - 1], sizeof(int) * q);
+  for (int j = nb - 2; j >= 0; j--) {
+    conv_sorted(q, bwd[j + 1], bwd_order[j + 1], qs[j], qs_order[j], bwd[j], bwd_order[j]);
+  }
+
+  for (int j = 0; j < nb; j++) {
+    if (j == 0) {
+      memcpy(delta[j], bwd[1], sizeof(float) * q);
+    } else if (j == nb - 1) {
+      memcpy(delta[j], fwd[nb - 2], sizeof(float) * q);
+    } else {
+      conv_sorted(q, fwd[j - 1], fwd_order[j - 1], bwd[j + 1], bwd_order[j + 1], delta[j],
+                  NULL);
+    }
+  }
+}
+
 /* every check holds for the argmin decisions of y */
 static int syndrome_zero(int q, int z, const fk_code_t *code, float (*post)[FK_Q_CAP]) {
   for (int b = 0; b < code->mb; b++) {
@@ -77,20 +107,49 @@ static int syndrome_zero(int q, int z, const fk_code_t *code, float (*post)[FK_Q
   return 1;
 }
 
-int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
-                     const double *llr, int *dec) {
+/*
+ * Real values go through the fixed-point compression at a step of 1/4096,
+ * fine enough that it only breaks ties, and are clamped well inside an int.
+ */
+#define SHORT_STEP 4096.0f
+#define SHORT_TOP 100000.0f
+
+static void short_cn(const fk_field_t *field, int nb, const float (*qs)[FK_Q_CAP],
+                     const int *zref, float (*delta)[FK_Q_CAP]) {
+  int q = field->q;
+  int fixed[FK_NB_CAP][FK_Q_CAP];
+  int r[FK_Q_CAP];
+  for (int j = 0; j < nb; j++) {
+    for (int e = 0; e < q; e++) {
+      float value = qs[j][e] < SHORT_TOP ? qs[j][e] : SHORT_TOP;
+      fixed[j][e] = (int)(value * SHORT_STEP + 0.5f);
+    }
+  }
+  fk_msg_t msg;
+  fk_cn_core(field, nb, (const int(*)[FK_Q_CAP])fixed, zref, &msg);
+
+  /* back to the delta domain of each lane */
+  for (int j = 0; j < nb; j++) {
+    fk_c2v_core(field, &msg, j, r);
+    for (int e = 0; e < q; e++) delta[j][e] = r[e ^ msg.zstar[j]] / SHORT_STEP;
+  }
+}
+
+int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax, int compress,
+                    int tau, const double *llr, int *dec) {
   int q = field->q;
   int z = field->z;
   int nb = code->nb;
   int n_total = nb * z;
   int m_total = code->mb * z;
+  int tau_eff = tau < m_total ? tau : m_total;
 
   float(*post)[FK_Q_CAP] = malloc(sizeof(*post) * n_total);
   float(*c2v)[FK_NB_CAP][FK_Q_CAP] = malloc(sizeof(*c2v) * m_total);
-  float(*fwd)[FK_Q_CAP] = malloc(sizeof(*fwd) * nb);
-  float(*bwd)[FK_Q_CAP] = malloc(sizeof(*bwd) * nb);
   float(*qs)[FK_Q_CAP] = malloc(sizeof(*qs) * nb);
   float(*qn)[FK_Q_CAP] = malloc(sizeof(*qn) * nb);
+  float(*delta)[FK_Q_CAP] = malloc(sizeof(*delta) * nb);
+  int *hard = calloc(n_total, sizeof(int));
   memset(c2v, 0, sizeof(*c2v) * m_total);
 
   /* channel LLRs of y */
@@ -101,8 +160,8 @@ int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
       for (int a = 0; a < q; a++) {
         double sum = 0.0;
         for (int k = 0; k < 5; k++) {
-          int hard = bit[k] < 0.0;
-          if (((a >> k) & 1) != hard) sum += bit[k] < 0.0 ? -bit[k] : bit[k];
+          int sign = bit[k] < 0.0;
+          if (((a >> k) & 1) != sign) sum += bit[k] < 0.0 ? -bit[k] : bit[k];
         }
         lx[a] = (float)sum;
       }
@@ -113,11 +172,9 @@ int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
   }
 
   int iters = 0;
+  int counter = 0;
   int symbol[FK_NB_CAP];
   int zref[FK_NB_CAP];
-  int qs_order[FK_NB_CAP][FK_Q_CAP];
-  int fwd_order[FK_NB_CAP][FK_Q_CAP];
-  int bwd_order[FK_NB_CAP][FK_Q_CAP];
   for (int t = 0; t < imax * m_total; t++) {
     int row = t % m_total;
     int b = row / z;
@@ -140,38 +197,39 @@ int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
       theta ^= best;
     }
 
-    /* exact min-max check node */
-    for (int j = 0; j < nb; j++) sort_index(q, qs[j], qs_order[j]);
-    memcpy(fwd[0], qs[0], sizeof(float) * q);
-    memcpy(fwd_order[0], qs_order[0], sizeof(int) * q);
-    for (int j = 1; j < nb; j++) {
-      conv_sorted(q, fwd[j - 1], fwd_order[j - 1], qs[j], qs_order[j], fwd[j], fwd_order[j]);
-    }
-    memcpy(bwd[nb - 1], qs[nb - 1], sizeof(float) * q);
-    memcpy(bwd_order[nb - 1], qs_order[nb - 1], sizeof(int) * q);
-    for (int j = nb - 2; j >= 0; j--) {
-      conv_sorted(q, bwd[j + 1], bwd_order[j + 1], qs[j], qs_order[j], bwd[j], bwd_order[j]);
+    /* check node, exact or compressed */
+    if (compress) {
+      short_cn(field, nb, (const float(*)[FK_Q_CAP])qs, zref, delta);
+    } else {
+      fk_minmax_cn(q, nb, (const float(*)[FK_Q_CAP])qs, delta);
     }
 
+    int valid = theta == 0;
     for (int j = 0; j < nb; j++) {
-      float delta[FK_Q_CAP];
-      if (j == 0) {
-        memcpy(delta, bwd[1], sizeof(float) * q);
-      } else if (j == nb - 1) {
-        memcpy(delta, fwd[nb - 2], sizeof(float) * q);
-      } else {
-        conv_sorted(q, fwd[j - 1], fwd_order[j - 1], bwd[j + 1], bwd_order[j + 1], delta, NULL);
-      }
+      valid &= fk_first_touch(t, z) || zref[j] == hard[symbol[j]];
       int zstar = zref[j] ^ theta;
       float *rj = c2v[row][j];
-      for (int e = 0; e < q; e++) rj[e ^ zstar] = delta[e];
+      for (int e = 0; e < q; e++) rj[e ^ zstar] = delta[j][e];
       float *lj = post[symbol[j]];
-      for (int a = 0; a < q; a++) lj[a] = qn[j][a] + rj[a];
+      int best = 0;
+      for (int a = 0; a < q; a++) {
+        lj[a] = qn[j][a] + rj[a];
+        if (lj[a] < lj[best]) best = a;
+      }
+      hard[symbol[j]] = lj[zref[j]] == lj[best] ? zref[j] : best;
     }
 
+    /* stop on the syndrome at the end of an iteration, or on tau valid layers */
+    if (tau > 0) {
+      counter = valid ? (counter + 1 < tau_eff ? counter + 1 : tau_eff) : 0;
+      if (counter == tau_eff && t >= z - 1) {
+        iters = t / m_total + 1;
+        break;
+      }
+    }
     if (row == m_total - 1) {
       iters++;
-      if (syndrome_zero(q, z, code, post)) break;
+      if (tau <= 0 && syndrome_zero(q, z, code, post)) break;
     }
   }
 
@@ -185,9 +243,9 @@ int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax,
 
   free(post);
   free(c2v);
-  free(fwd);
-  free(bwd);
   free(qs);
   free(qn);
+  free(delta);
+  free(hard);
   return iters;
 }

@@ -518,7 +518,7 @@ static void decode_tests(const char *path, const char *gen, const char *work) {
   for (int f = 0; f < 3; f++) {
     fk_chan_random_codeword(code, 300 + f, x);
     fk_chan_awgn_real(code, x, ebn0_mdb / 1000.0, 400 + f, chan, llr);
-    fk_float_decode(&field, &tables, 4, llr, dec);
+    fk_float_decode(&field, &tables, 4, 0, 0, llr, dec);
     all_ok &= same(dec, x, n_total);
   }
   check(all_ok, "%s: floating-point decoder on noisy frames", base);
