@@ -164,19 +164,37 @@ expanded by the same rule. For lane j and normal-domain symbol a:
 * R_j(a) = 0 where a = z*_j;
 * R_j(a) = E_i where a = e_i + z*_j and j is pa_i or pb_i;
 * R_j(a) = I_i where a = e_i + z*_j and j is neither;
-* for every other a, R_j(a) is the value that entry L gives lane j: E_L where
-  j is pa_L or pb_L, and I_L otherwise.
+* for every other a, R_j(a) = min(63, I_L + c) where j is neither pa_L nor
+  pb_L, and R_j(a) = min(E_L, 63, I_L + c) where j is pa_L or pb_L. The
+  offset c is 2 for gf32 and 1 for gf64.
 
 The symbols e_i are nonzero and distinct, so exactly one case applies. In the
 delta domain of lane j's V2C message, the same rule reads: zero at theta, I or
-E at e_i + theta, and entry L's value elsewhere, which is the same selection
-for every lane.
+E at e_i + theta, and the value of the last case elsewhere. The last case
+gives one value to every symbol outside S_L of a lane. It differs between
+lanes only where E_L is below I_L + c at lanes pa_L and pb_L, which happens
+when E_L is I_L or, on gf32, I_L + 1. Every CN input is at most 47, so
+I_L + c stays below 63 and the clamp never acts.
+
+For example, gf32 with I_4 = 10 and E_4 = 47 at pa_4 = pb_4 = 3 gives 12 to
+every symbol outside S_L on every lane, lane 3 included. With E_4 = 11 lane 3
+receives 11 there and the other lanes 12.
 
 The modified trellis min-max decoder paper leaves this case open apart from a
-constant K, which it sets to E_L. The per-lane value of entry L is used instead,
-because one value for every lane (E_L or I_L) decoded worse in the error-rate
-runs, and I_L alone left an error floor on gf64. A constant added to the
-per-lane value also decoded worse (see Fixed-point choices), so none is added.
+constant K, which it sets to E_L. The rule above was derived from the exact
+min-max value of the symbols outside S_L, computed from the same scaled
+inputs and logged against I_L and E_L on every layer after the first
+iteration of 500 frames decoded with the previous rule (entry L's per-lane
+value), at 4.25 dB (gf32) and 1.25 dB (gf64). The logging was a temporary
+build of the model and is not kept. Outside S_L the exact value is almost
+never below I_L (0.1 % of the cases on gf32, and 3 % on gf64 by one step),
+and it exceeds I_L by 2.0 (gf32) and 0.5 (gf64) on average at lanes other
+than pa_L and pb_L, and by 2.8 and 1.1 at those lanes. E_L exceeds it by 5.9 and 2.2 on average at
+pa_L and pb_L. An overestimate tells the lane that the symbols outside S_L are
+less likely than they are, which keeps a wrong lane from moving. The offset c
+is close to the average excess and decoded best among the values tried (see
+Fixed-point choices). A separate offset for lanes pa_L and pb_L gave no lower
+crossing of FER 1e-2 in those runs.
 
 LLR update and hard decision
 ----------------------------
@@ -185,9 +203,9 @@ For every lane j, with R_new,j the recovery of the new message:
 
     L_new,j(a) = min(127, Q'_j(a) + R_new,j(a))
 
-Q'_j is at most 63 and R_new,j at most 47, so a write-back is at most 110 and
-the clamp never acts. The channel clamp at 127 does not change any V2C value
-either, because Q' saturates at 63 first.
+Q'_j is at most 63 and R_new,j at most 47 + c, so a write-back is at most
+112 and the clamp never acts. The channel clamp at 127 does not change any
+V2C value either, because Q' saturates at 63 first.
 
 L_new,j is written back as the a posteriori LLR of n_j. The hard decision of
 n_j is z_j if L_new,j(z_j) is minimal, and otherwise the smallest a at which
@@ -233,11 +251,85 @@ sum to e, of the largest scaled V2C value on the path. Its decision is the
 argmin of the a posteriori LLR. It stops after the first iteration at whose
 end these decisions satisfy every check, or after Imax iterations.
 
+Sources of the error-rate loss
+------------------------------
+
+The loss against the floating-point decoder was split between the compression
+of the CN message and the fixed-point arithmetic with the decoder variants of
+the ``fer`` program (model README, section Decoder variants). Every variant
+decodes the same frames, with codes ``codes/r087.json`` (gf32) and
+``codes/r075.json`` (gf64), Imax = 8 and seed 1.
+
+.. list-table:: Decoders compared
+   :header-rows: 1
+
+   * - Row
+     - Decoder
+     - ``make fer`` variables
+   * - 1
+     - Floating point, exact messages, stopped on a zero syndrome
+     - defaults, floating-point column
+   * - 2
+     - Floating point, compressed to L entries and recovered as in row 4
+     - ``FER_FLOAT_CN=short``, floating-point column
+   * - 3
+     - Fixed point, exact messages over every symbol
+     - ``FER_FIXED_CN=exact``, fixed-point column
+   * - 4
+     - Fixed point as specified, with entry L's per-lane value outside S_L
+     - defaults, fixed-point column
+   * - 5
+     - Row 1 stopped by the valid-layer counter with tau = M
+     - ``FER_FIXED_CN=none FER_FLOAT_TAU=124`` (gf32)
+
+Rows 2 and 4 ran with the rule that preceded the current recovery: outside
+S_L, E_L at lanes pa_L and pb_L and I_L elsewhere. The ``fer`` program now
+applies the current rule in both. The runs used ``--ebn0 4.0,4.25,4.5`` (gf32)
+and ``--ebn0 1.0,1.25,1.5`` (gf64), so the frames of a point differ from those
+of the same Eb/N0 in a ``make fer`` run with another list.
+
+.. list-table:: gf32, 20,000 frames a point
+   :header-rows: 1
+
+   * - Row
+     - FER at 4.0, 4.25, 4.5 dB
+     - FER 1e-2
+     - Iterations a frame at 4.0, 4.25, 4.5 dB
+   * - 1
+     - 0.0773, 0.0020, 0
+     - 4.14 dB
+     - 4.00, 2.51, 2.01
+   * - 2
+     - 0.515, 0.0756, 0.00145
+     - 4.38 dB
+     - 6.71, 4.25, 2.68
+   * - 3
+     - 0.0877, 0.00255, 0.00015
+     - 4.15 dB
+     - 5.06, 3.61, 3.06
+   * - 4
+     - 0.543, 0.0808, 0.0016
+     - 4.38 dB
+     - 7.22, 5.23, 3.72
+
+On gf32 the compression accounts for the whole loss. The fixed-point choices
+without compression (row 3) cross FER 1e-2 0.01 dB after floating point, and
+the compressed floating-point decoder (row 2) as late as the specified one
+(row 4). The iterations split the same way. The valid-layer stop and the
+fixed-point arithmetic together add 1.1 iterations at 4.25 dB (row 3 against
+row 1), and the compression 1.6 more (row 4 against row 3).
+
+The compression loses through the value of the symbols outside S_L. A probe
+build of the model that used the exact min-max value outside S_L and the
+recovered values inside it lost 4 of 2,000 frames at 4.25 dB, against 147
+with the recovered values everywhere (fixed point). At 4.5 dB both lost 3.
+This led to the rule of section C2V recovery.
+
 Fixed-point choices
 -------------------
 
 The message width, the 0.75 scale, L, the candidate list and the recovery of
-the remaining symbols from entry L are fixed by the requirements. Four other
+the remaining symbols from entry L are fixed by the requirements. The other
 choices were swept against the error rate, with codes ``codes/r087.json``
 (gf32) and ``codes/r075.json`` (gf64), Imax = 8 and tau = M. Each setting was
 built into the ``fer`` program of ``make fer`` and run on the fixed-point
@@ -245,7 +337,8 @@ decoder alone (``fer --code CODE --ebn0 POINTS --frames 1000 --float 0``), at
 4.25 and 4.5 dB (gf32) and 1.25 and 1.5 dB (gf64) unless a row gives other
 points. Entries are the FER at those points, or the Eb/N0 at FER 1e-2
 interpolated between them. Choices that a row does not name are as specified
-above, with the gf32 input at a scale of 1.
+above, with the gf32 input at a scale of 1. Every row except the second sweep of the value outside S_L ran
+with entry L's per-lane value there, the rule before that sweep.
 
 .. list-table::
    :header-rows: 1
@@ -253,15 +346,33 @@ above, with the gf32 input at a scale of 1.
    * - Choice
      - Settings and results
      - Chosen
-   * - Value outside S_L: entry L's per-lane value plus a constant c,
-       saturated at 63
+   * - Value outside S_L, first sweep: entry L's per-lane value (E_L at
+       pa_L and pb_L, I_L elsewhere) plus a constant c, saturated at 63
      - gf32, scale 1: c = 0 gives 0.111 and 0.005, c = 1 gives 0.225 and
        0.013, c = 4 gives 1.0 and 1.0 (2,000 frames). gf32, scale 3, four
        points 4.125 to 4.5 dB: 4.38 dB with c = 1 and 4.39 dB with c = 0.
        gf64: c = 0 gives 0.139 and 0.004, c = 1 gives 0.521 and 0.023,
        c = 2 gives 0.999 and 0.740, and c = -1 (saturated at 0) gives 0.790
        and 0.105.
-     - c = 0, as before
+     - Replaced by the second sweep
+   * - Value outside S_L, second sweep: I_L + c on every lane, lowered to E_L
+       at pa_L and pb_L where E_L is smaller, unless the setting says
+       otherwise (2,000 frames)
+     - gf32, scale 3: entry L's per-lane value gives 0.0735 and 0.0015,
+       c = 0 gives 0.082 and 0.006, c = 1 gives 0.0335 and 0.002, c = 2
+       gives 0.0175 and 0.001, c = 3 gives 0.021 and 0.0005, c = 4 gives
+       0.0465 and 0.0025. min(E_L, I_L + 3) on every lane gives 0.019 and
+       0.001, and (I_L + E_L + 1) >> 1 on every lane 0.567 and 0.0735.
+       c = 1 with min(E_L, I_L + 3) at pa_L and pb_L gives 0.024 and 0.001.
+       gf64: entry L's per-lane value gives 0.1415 and 0.004, c = 0 gives
+       0.1275 and 0.0425, c = 1 gives 0.0465 and 0.0005, c = 2 gives 0.846
+       and 0.0655, and c = 0 with min(E_L, I_L + 1) at pa_L and pb_L gives
+       0.0365 and 0.0025.
+     - c = 2 (gf32), c = 1 (gf64)
+   * - E of the entries at pa_i and pb_i capped at I_L + 2 (I_L + 3 with
+       c = 1), with E never below I_i
+     - gf32, scale 3, c = 0: 0.308 and 0.0625. c = 1: 0.0925 and 0.017.
+     - No cap
    * - gf32 input scale, times the bit LLR, clamped to -31 to 31
      - 1: 4.44 dB, 1.5: 4.44 dB, 2: 4.41 dB, 3: 4.36 dB, 4: 4.40 dB,
        6: 4.47 dB. Scale 3 at four points 4.125 to 4.5 dB: 4.39 dB.
