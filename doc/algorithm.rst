@@ -281,12 +281,16 @@ decodes the same frames, with codes ``codes/r087.json`` (gf32) and
    * - 5
      - Row 1 stopped by the valid-layer counter with tau = M
      - ``FER_FIXED_CN=none FER_FLOAT_TAU=124`` (gf32)
+   * - 6
+     - Fixed point as specified, with the current recovery
+     - defaults, fixed-point column
 
 Rows 2 and 4 ran with the rule that preceded the current recovery: outside
 S_L, E_L at lanes pa_L and pb_L and I_L elsewhere. The ``fer`` program now
-applies the current rule in both. The runs used ``--ebn0 4.0,4.25,4.5`` (gf32)
-and ``--ebn0 1.0,1.25,1.5`` (gf64), so the frames of a point differ from those
-of the same Eb/N0 in a ``make fer`` run with another list.
+applies the current rule in both. Rows 1 to 4 used ``--ebn0 4.0,4.25,4.5``
+(gf32) and ``--ebn0 1.0,1.25,1.5`` (gf64), and row 6 ``--ebn0 4.25,4.5``
+with ``--float 0``. The frames of a point depend on its place in the list, so
+row 6 decodes other frames than rows 1 to 4 at the same Eb/N0.
 
 .. list-table:: gf32, 20,000 frames a point
    :header-rows: 1
@@ -311,13 +315,54 @@ of the same Eb/N0 in a ``make fer`` run with another list.
      - 0.543, 0.0808, 0.0016
      - 4.38 dB
      - 7.22, 5.23, 3.72
+   * - 6
+     - not run, 0.0230, 0.00105
+     - 4.32 dB
+     - not run, 4.34, 3.33
 
 On gf32 the compression accounts for the whole loss. The fixed-point choices
 without compression (row 3) cross FER 1e-2 0.01 dB after floating point, and
 the compressed floating-point decoder (row 2) as late as the specified one
 (row 4). The iterations split the same way. The valid-layer stop and the
 fixed-point arithmetic together add 1.1 iterations at 4.25 dB (row 3 against
-row 1), and the compression 1.6 more (row 4 against row 3).
+row 1), and the compression 1.6 more (row 4 against row 3). The current
+recovery removes 0.9 of those 1.6 iterations and 0.06 dB of the 0.23 dB that
+the compression lost (row 6 against row 4).
+
+.. list-table:: gf64, frames a point as given
+   :header-rows: 1
+
+   * - Row
+     - FER at 1.0, 1.25, 1.5 dB
+     - FER 1e-2
+     - Iterations a frame at 1.0, 1.25, 1.5 dB
+   * - 1
+     - 20,000 frames (``make fer``): not kept
+     - 1.08 dB
+     - not kept
+   * - 2
+     - 1,000 frames: 0.573, 0.026, 0
+     - between 1.25 and 1.5 dB
+     - 7.27, 4.48, 2.88
+   * - 3
+     - 1,000 frames: 0.310, 0.007, 0
+     - 1.23 dB
+     - 6.88, 4.55, 3.46
+   * - 4
+     - 20,000 frames (``make fer``): not kept
+     - 1.43 dB
+     - not kept
+   * - 6
+     - 10,000 frames: not run, 0.0461, 0.0019
+     - 1.37 dB
+     - not run, 5.13, 3.70
+
+On gf64 both parts lose. The fixed-point choices without compression (row 3)
+cross FER 1e-2 about 0.15 dB after floating point, and the current recovery
+leaves 0.14 dB more (row 6 against row 3). Rows 1 and 4 come from the
+``make fer`` run of the previous rule, whose per-point figures were not kept,
+and rows 2 and 3 rest on 1,000 frames a point, so the gf64 split is coarser
+than the gf32 one. Row 5 was not run for gf64.
 
 The compression loses through the value of the symbols outside S_L. A probe
 build of the model that used the exact min-max value outside S_L and the
@@ -407,7 +452,7 @@ node keeps the minimum over 29 lanes. The gf32 input scale matters for the same 
 the minimum selects need a fine step, and above a scale of 4 the clamp at 31
 costs more than the finer step gains.
 
-.. list-table:: Error rate of the chosen rule (``make fer``, Imax = 8, tau = M)
+.. list-table:: Error rate of the chosen rule (``fer`` of ``make fer``, Imax = 8, tau = M)
    :header-rows: 1
 
    * - Run
@@ -415,27 +460,24 @@ costs more than the finer step gains.
      - FER 1e-2, floating point
      - Gap
      - Required gap
-   * - ``make fer VARIANT=gf32 EBN0=4.0:0.125:4.5 FRAMES=2000``
-     - 4.40 dB
-     - 4.15 dB
-     - 0.25 dB
-     - 0.2 dB
-   * - ``make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=1000``
-     - 1.47 dB
-     - 1.10 dB
-     - 0.37 dB
-     - 0.2 dB
-   * - ``make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000``
-     - 4.39 dB
+   * - ``fer --code codes/r087.json --ebn0 4.25,4.5 --frames 20000 --float 0``,
+       floating point from row 1 of the gf32 table above
+     - 4.32 dB
      - 4.14 dB
-     - 0.25 dB
+     - 0.18 dB
      - 0.2 dB
-   * - ``make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000``
-     - 1.43 dB
+   * - ``fer --code codes/r075.json --ebn0 1.25,1.5 --frames 10000 --float 0``,
+       floating point from ``make fer VARIANT=gf64 EBN0=1.0:0.25:1.5
+       FRAMES=20000`` with the previous rule
+     - 1.37 dB
      - 1.08 dB
-     - 0.35 dB
+     - 0.29 dB
      - 0.2 dB
 
 The crossings are interpolated on the logarithm of the FER between points.
-Neither build meets the 0.2 dB target with these choices, at 1,000 or 2,000
-frames a point nor at the 20,000 that the target asks for.
+With the previous rule ``make fer`` at 20,000 frames a point gave 4.39 dB
+against 4.14 dB (gf32, ``EBN0=3.0:0.25:4.5``) and 1.43 dB against 1.08 dB
+(gf64, ``EBN0=1.0:0.25:1.5``). The floating-point decoder does not depend on
+the rule. gf32 now meets the 0.2 dB target at 20,000 frames a point. gf64 does not, at
+10,000 frames a point, and the gf64 table above places most of what remains
+in the fixed-point arithmetic.
