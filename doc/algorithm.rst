@@ -479,5 +479,5 @@ With the previous rule ``make fer`` at 20,000 frames a point gave 4.39 dB
 against 4.14 dB (gf32, ``EBN0=3.0:0.25:4.5``) and 1.43 dB against 1.08 dB
 (gf64, ``EBN0=1.0:0.25:1.5``). The floating-point decoder does not depend on
 the rule. gf32 now meets the 0.2 dB target at 20,000 frames a point. gf64 does not, at
-10,000 frames a point, and the gf64 table above places most of what remains
-in the fixed-point arithmetic.
+10,000 frames a point, and the gf64 table above splits what remains about
+evenly between the fixed-point arithmetic and the compression.
