@@ -288,8 +288,8 @@ decodes the same frames, with codes ``codes/r087.json`` (gf32) and
 Rows 2 and 4 ran with the rule that preceded the current recovery: outside
 S_L, E_L at lanes pa_L and pb_L and I_L elsewhere. The ``fer`` program now
 applies the current rule in both. Rows 1 to 4 used ``--ebn0 4.0,4.25,4.5``
-(gf32) and ``--ebn0 1.0,1.25,1.5`` (gf64), and row 6 ``--ebn0 4.25,4.5``
-with ``--float 0``. The frames of a point depend on its place in the list, so
+(gf32) and ``--ebn0 1.0,1.25,1.5`` (gf64), row 5 ``--ebn0 4.25`` and row 6
+``--ebn0 4.25,4.5`` with ``--float 0``. The frames of a point depend on its place in the list, so
 row 6 decodes other frames than rows 1 to 4 at the same Eb/N0.
 
 .. list-table:: gf32, 20,000 frames a point
@@ -315,6 +315,10 @@ row 6 decodes other frames than rows 1 to 4 at the same Eb/N0.
      - 0.543, 0.0808, 0.0016
      - 4.38 dB
      - 7.22, 5.23, 3.72
+   * - 5
+     - not run, 0.00155, not run
+     - not run
+     - not run, 3.57, not run
    * - 6
      - not run, 0.0230, 0.00105
      - 4.32 dB
@@ -323,9 +327,10 @@ row 6 decodes other frames than rows 1 to 4 at the same Eb/N0.
 On gf32 the compression accounts for the whole loss. The fixed-point choices
 without compression (row 3) cross FER 1e-2 0.01 dB after floating point, and
 the compressed floating-point decoder (row 2) as late as the specified one
-(row 4). The iterations split the same way. The valid-layer stop and the
-fixed-point arithmetic together add 1.1 iterations at 4.25 dB (row 3 against
-row 1), and the compression 1.6 more (row 4 against row 3). The current
+(row 4). At 4.25 dB the valid-layer stop with tau = M adds 1.06 iterations
+to the floating-point decoder (row 5 against row 1), the fixed-point
+arithmetic 0.04 more (row 3 against row 5) and the compression 1.6 (row 4
+against row 3). The current
 recovery removes 0.9 of those 1.6 iterations and 0.06 dB of the 0.23 dB that
 the compression lost (row 6 against row 4).
 
