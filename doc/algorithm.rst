@@ -290,7 +290,7 @@ S_L, E_L at lanes pa_L and pb_L and I_L elsewhere. The ``fer`` program now
 applies the current rule in both. Rows 1 to 4 used ``--ebn0 4.0,4.25,4.5``
 (gf32) and ``--ebn0 1.0,1.25,1.5`` (gf64), row 5 ``--ebn0 4.25`` and row 6
 ``--ebn0 4.25,4.5`` with ``--float 0``. The frames of a point depend on its place in the list, so
-row 6 decodes other frames than rows 1 to 4 at the same Eb/N0.
+rows 5 and 6 decode other frames than rows 1 to 4 at the same Eb/N0.
 
 .. list-table:: gf32, 20,000 frames a point
    :header-rows: 1
