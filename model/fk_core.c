@@ -11,17 +11,20 @@ int fk_field_init(fk_field_t *field, int q) {
     field->nb_max = 30;
     field->mb_min = 3;
     field->l = 4;
+    field->rest = 2;
   } else if (q == 64) {
     field->width = 6;
     field->poly = 0x5b;
     field->nb_max = 16;
     field->mb_min = 2;
     field->l = 8;
+    field->rest = 1;
   } else {
     return -1;
   }
   field->q = q;
   field->z = q - 1;
+  field->msg_max = 63;
 
   int value = 1;
   for (int i = 0; i < q - 1; i++) {
@@ -135,7 +138,9 @@ void fk_c2v_core(const fk_field_t *field, const fk_msg_t *msg, int lane, int *r)
   int l = field->l;
   int zstar = msg->zstar[lane];
   int last_hit = (lane == msg->pos_a[l - 1]) || (lane == msg->pos_b[l - 1]);
-  int floor_value = last_hit ? msg->extr[l - 1] : msg->intr[l - 1];
+  int floor_value = msg->intr[l - 1] + field->rest;
+  if (floor_value > field->msg_max) floor_value = field->msg_max;
+  if (last_hit && floor_value > msg->extr[l - 1]) floor_value = msg->extr[l - 1];
 
   for (int a = 0; a < q; a++) r[a] = floor_value;
   r[zstar] = 0;
@@ -240,6 +245,12 @@ static void issue_offsets(fk_trace_t *trace, int z) {
 
 int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int tau,
                    const int *chan, fk_trace_t *trace, int *dec, fk_status_t *status) {
+  return fk_decode_opt(field, code, imax, tau, NULL, chan, trace, dec, status);
+}
+
+int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int imax, int tau,
+                  fk_exact_cn_t exact, const int *chan, fk_trace_t *trace, int *dec,
+                  fk_status_t *status) {
   int q = field->q;
   int z = field->z;
   int nb = code->nb;
@@ -253,10 +264,13 @@ int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int
   int(*post)[FK_Q_CAP] = malloc(sizeof(*post) * n_total);
   fk_msg_t *store = malloc(sizeof(fk_msg_t) * m_total);
   int *hard = malloc(sizeof(int) * n_total);
-  if (!post || !store || !hard || (trace && trace_alloc(trace, layer_cap, nb, q))) {
+  short(*full)[FK_NB_CAP][FK_Q_CAP] = exact ? malloc(sizeof(*full) * m_total) : NULL;
+  if (!post || !store || !hard || (exact && !full) ||
+      (trace && trace_alloc(trace, layer_cap, nb, q))) {
     free(post);
     free(store);
     free(hard);
+    free(full);
     return -1;
   }
 
@@ -285,7 +299,9 @@ int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int
     for (int j = 0; j < nb; j++) {
       int addr = (rr + code->shift[b][j]) % z;
       symbol[j] = j * z + addr;
-      if (iter > 0) {
+      if (iter > 0 && exact) {
+        for (int a = 0; a < q; a++) r[a] = full[row][j][a];
+      } else if (iter > 0) {
         fk_c2v_core(field, &store[row], j, r);
       } else {
         memset(r, 0, sizeof(r));
@@ -309,6 +325,18 @@ int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int
     fk_cn_core(field, nb, (const int(*)[FK_Q_CAP])qs, zref, &msg);
     store[row] = msg;
 
+    /* exact messages over every symbol, for the error-rate comparison only */
+    if (exact) {
+      float values[FK_NB_CAP][FK_Q_CAP], delta[FK_NB_CAP][FK_Q_CAP];
+      for (int j = 0; j < nb; j++) {
+        for (int e = 0; e < q; e++) values[j][e] = (float)qs[j][e];
+      }
+      exact(q, nb, (const float(*)[FK_Q_CAP])values, delta);
+      for (int j = 0; j < nb; j++) {
+        for (int e = 0; e < q; e++) full[row][j][e ^ msg.zstar[j]] = (short)delta[j][e];
+      }
+    }
+
     /* validity against the decisions left by earlier layers */
     int valid = (msg.theta == 0);
     if (!fk_first_touch(t, z)) {
@@ -317,7 +345,11 @@ int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int
 
     /* update and hard decision */
     for (int j = 0; j < nb; j++) {
-      fk_c2v_core(field, &msg, j, r);
+      if (exact) {
+        for (int a = 0; a < q; a++) r[a] = full[row][j][a];
+      } else {
+        fk_c2v_core(field, &msg, j, r);
+      }
       int *lnew = post[symbol[j]];
       int best = 0;
       for (int a = 0; a < q; a++) {
@@ -360,5 +392,6 @@ int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int
   free(post);
   free(store);
   free(hard);
+  free(full);
   return 0;
 }
