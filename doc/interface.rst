@@ -290,6 +290,11 @@ Where requests meet
      - Outcome
    * - A CTRL write and a first beat selecting that slot
      - The beat sees VALID as it was before the write.
+   * - A GEOM write and a first beat selecting that slot
+     - The beat sees GEOM as it was before the write. The write is accepted
+       only on a slot that is not VALID, so the frame is not decoded
+       (ERR_SLOT). Its beat count, and so its ERR_LEN, come from the old GEOM,
+       and the write takes effect for later frames.
    * - A slot write and the status beat that ends the slot's last busy frame
      - The write sees the slot still busy and is refused.
    * - IMAX or TAU written while frames are in the block

@@ -104,6 +104,13 @@ list (``dv/tests/cases/tests_gf32.txt`` and ``tests_gf64.txt``).
      - A read set up in the cycle in which ``rst_n`` rises, which must take
        exactly two wait states, and one set up in the last closed cycle,
        which must take none, then a decoded frame.
+   * - ``geomfirst``
+     - GEOM written on a slot that is not VALID, to a longer and to a shorter
+       beat count, with the access phase one cycle before, in and one cycle
+       after the cycle of a first beat on that slot. The frame must take the
+       old count when the write is in its first beat's cycle or later. A good
+       frame and a frame on the new count follow each case into a slow sink,
+       and ERROR is read after each. The slot is then loaded and decodes.
 
 The frames that ``tausmall`` picks with SEED = 11 are these (small codes,
 Imax 6, ``make test``). Every one ended at the layer that the termination
@@ -142,8 +149,6 @@ These behaviours of the interface specification have no top-level test:
 * A frame decoded on a slot with SHIFT or MULT entries that were never
   written. The testbench compares every layer with the model and has no mode
   that checks only that such a frame completes.
-* A GEOM write in the cycle of a first beat on a slot that is not VALID. The
-  interface specification does not say which beat count the frame takes.
 * gf64 codes with Mb = 3, and codes with Nb other than 4 and the maximum. No
   code of the test cases has that shape.
 

@@ -1879,6 +1879,85 @@ task automatic test_resetwait();
   foreach (done_q[i]) check_noiseless(done_q[i]);
 endtask
 
+// a GEOM write whose access phase is the given number of cycles after the accepted first beat
+// of a held frame
+task automatic geom_with_first_beat(input tb_frame fr, input int geom, input int delta,
+                                    output bit err);
+  int unused;
+  int base;
+  base = in_count;
+  wait_held(fr);
+  @(posedge clk);
+  fr.hold_until = cycle + 1 + (delta < 0 ? -delta : 0);
+  if (delta > 0) repeat (delta) @(posedge clk);
+  apb_transfer(1'b1, slot_addr(fr.slot, 'h4), geom, 4'hf, unused, err);
+  while (in_count == base) @(posedge clk);
+  if (apb_last_cycle - fr.t_first != delta) begin
+    fail($sformatf("test setup: GEOM access phase in cycle %0d, first beat in cycle %0d",
+                   apb_last_cycle, fr.t_first));
+  end
+endtask
+
+// GEOM written in the cycle of a first beat on a slot that is not VALID, and one cycle
+// before and after; the beat sees GEOM as it was before the write
+task automatic test_geomfirst();
+  int small_code;
+  int full_code;
+  int old_code;
+  int new_code;
+  int want_len;
+  bit err;
+  tb_frame fr;
+  tb_frame next;
+  small_code = load_code("small");
+  full_code = load_code("full");
+  configure_slot(0, small_code);
+  src_gap_pct = 0;
+
+  for (int longer = 0; longer < 2; longer++) begin
+    for (int delta = -1; delta <= 1; delta++) begin
+      old_code = longer != 0 ? small_code : full_code;
+      new_code = longer != 0 ? full_code : small_code;
+      reg_write(slot_addr(1, 'h4), code_geom(old_code));
+      reg_write(ADDR_ERROR, 3);
+      sink_ready_pct = 100;
+      fr = held_frame(old_code, 1, dv_code_param(old_code, CODE_BEATS), 0);
+      geom_with_first_beat(fr, code_geom(new_code), delta, err);
+      expect_response($sformatf("GEOM write %0d cycles after a first beat", delta), err, 1'b0);
+
+      // a good frame and one on the new count behind it, into a slow sink
+      sink_ready_pct = 40;
+      send(new_frame(small_code, 0, KIND_AWGN, (Q == 32) ? 3500 : 1250));
+      next = new_frame(new_code, 1, KIND_CLEAN, 0);
+      next.send_beats = dv_code_param(new_code, CODE_BEATS);
+      send(next);
+      send(new_frame(small_code, 0, KIND_CLEAN, 0));
+      wait_idle();
+
+      want_len = delta < 0;
+      if (!fr.done || !fr.err_slot || fr.err_len != want_len) begin
+        fail($sformatf(
+             "GEOM write %0d cycles after a first beat: ERR_SLOT %0d ERR_LEN %0d, expected 1 %0d",
+             delta, fr.err_slot, fr.err_len, want_len));
+      end
+      if (!next.done || !next.err_slot || next.err_len) begin
+        fail($sformatf("frame on the new GEOM: ERR_SLOT %0d ERR_LEN %0d, expected 1 0",
+                       next.err_slot, next.err_len));
+      end
+      expect_register("ERROR after a GEOM write with a first beat", ADDR_ERROR, 2 | want_len);
+      expect_register("GEOM after a write with a first beat", slot_addr(1, 'h4),
+                      code_geom(new_code));
+    end
+  end
+
+  // the slot decodes on the last GEOM once loaded
+  sink_ready_pct = 60;
+  configure_slot(1, full_code);
+  send_batch(full_code, 1, KIND_AWGN, (Q == 32) ? 4000 : 1250, 2);
+  send_batch(small_code, 0, KIND_CLEAN, 0, 1);
+  wait_idle();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -1906,6 +1985,7 @@ task automatic run_test(input string name);
     "geomlate": test_geomlate();
     "ignored": test_ignored();
     "resetwait": test_resetwait();
+    "geomfirst": test_geomfirst();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
