@@ -23,6 +23,16 @@ check, because the test ``resetwait`` counts its wait states. The registers of a
 the testbench's shadows at the end of every test. Both builds run the same
 list (``dv/tests/cases/tests_gf32.txt`` and ``tests_gf64.txt``).
 
+A frame from a slot with SHIFT or MULT entries that were never written is not
+given to the model, because its decisions are undefined. The testbench reads
+the slot's shifts back over APB before the frame, times every layer by the
+latency formula on those shifts (taken modulo Z), and checks the first output
+beat, the number of output beats, the unused decision bits, and the status
+word except CONVERGED. LAYER must be the last layer issued and ITERS must
+follow from it, and a frame that did not converge must have run IMAX
+iterations. In the tests that have such frames, the testbench's own d_k is
+also compared with the model's on every good frame.
+
 .. list-table:: Top-level tests
    :header-rows: 1
 
@@ -111,6 +121,16 @@ list (``dv/tests/cases/tests_gf32.txt`` and ``tests_gf64.txt``).
        old count when the write is in its first beat's cycle or later. A good
        frame and a frame on the new count follow each case into a slow sink,
        and ERROR is read after each. The slot is then loaded and decodes.
+   * - ``unwritten``
+     - Frames from slot 1 with GEOM and VALID of the full code and no SHIFT or
+       MULT entry written since power-up, then with half of the entries
+       written, each between good frames on slot 0, and then slot 1 fully
+       loaded and decoding exactly. The entries start from the simulator's
+       random initial state, and the test prints how many shifts are Z or
+       more and how many multipliers are 0.
+   * - ``unwrittenmult``
+     - The same with every SHIFT entry of the full code written and no MULT
+       entry, so that only the multipliers are unknown.
 
 The frames that ``tausmall`` picks with SEED = 11 are these (small codes,
 Imax 6, ``make test``). Every one ended at the layer that the termination
@@ -142,13 +162,26 @@ specification was corrected to the design, and the test checks the corrected
 figure. The test ``reset`` waits up to eight cycles for its first access and
 had not seen the difference.
 
+The test ``unwritten`` is a listed known issue on gf32. With SEED = 11, and
+with each SEED from 1 to 8, at least one shift that was never written read
+back as Z or more, and the sequencer checker's lane address property
+(``a_lane_addr`` in ``rtl/check/fk_seq_check.sv``), which expects the lane
+address (r + s) mod Z, failed on the first frame from that slot and stopped
+the run. In a copy of the test that switched the assertions off with
+``$assertoff`` (which the simulator may apply to every checker), the same
+seeds passed every check of the test, so the frames completed by the latency
+formula with the shifts taken modulo Z.
+
+With SEED = 3 or 6, gf32 ``smoke`` fails in the first clock cycle, where
+``m_axis_tvalid`` (SEED = 3 and 6) and ``s_axis_tready`` and ``pready``
+(SEED = 3) are high while ``rst_n`` is low. The same was seen in
+``unwritten`` with SEED = 3, 6 and 7. The lists run with SEED = 11, where it
+is not seen, and no other seed has been tried on the other tests.
+
 These behaviours of the interface specification have no top-level test:
 
 * SEQ wrapping at 2^16 and the counters at 2^32. Reaching the wrap of SEQ
   takes 65,536 frames, and the testbench keeps the record of every frame.
-* A frame decoded on a slot with SHIFT or MULT entries that were never
-  written. The testbench compares every layer with the model and has no mode
-  that checks only that such a frame completes.
 * gf64 codes with Mb = 3, and codes with Nb other than 4 and the maximum. No
   code of the test cases has that shape.
 

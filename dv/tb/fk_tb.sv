@@ -145,6 +145,11 @@ module fk_tb;
   int conv_count;
   int err_count;
 
+  // slots with table entries never written, and the shifts read back from them
+  bit slot_undefined[2];
+  int slot_shift[2][4][32];
+  bit offsets_crosscheck;
+
   // scoreboard state
   tb_frame frame_by_id[int];
   tb_frame out_q[$];
@@ -474,7 +479,7 @@ module fk_tb;
     tb_frame previous;
     if (fr.index >= 1) begin
       previous = started_q[fr.index-1];
-      if (previous.decoded && cycle <= previous.t_last + FORMULA_A + previous.term_offset) begin
+      if (previous.decoded && previous.term_offset >= 0 && cycle <= previous.t_last + FORMULA_A + previous.term_offset) begin
         fail($sformatf(
              "frame=%0d tlast accepted at %0d, frame %0d issues its last layer at %0d",
              fr.index,
@@ -516,6 +521,158 @@ module fk_tb;
     end
   endfunction
 
+  // the second term of the latency formula, d_w + 7
+  localparam int FORMULA_SPAN = 7;
+
+  // d_k of the latency formula from the frame's shifts, given d of the layers before k
+  function automatic int own_offset(tb_frame fr, int k);
+    int d;
+    int z;
+    int row_k;
+    int row_w;
+    bit shared;
+    z = int'(Z);
+    if (k == 0) return 0;
+    d = fr.offsets[k-1] + 1;
+    if (k < z) return d;
+    row_k = (k / z) % fr.mb;
+    for (int w = k - 1; w >= 0 && w >= k - FORMULA_SPAN + 1; w--) begin
+      row_w = (w / z) % fr.mb;
+      shared = 1'b0;
+      for (int j = 0; j < fr.nb; j++) begin
+        shared |= (k % z + fr.shift[row_k][j]) % z == (w % z + fr.shift[row_w][j]) % z;
+      end
+      if (shared && fr.offsets[w] + FORMULA_SPAN > d) d = fr.offsets[w] + FORMULA_SPAN;
+    end
+    return d;
+  endfunction
+
+  // the testbench's own d_k against the model's, on a good frame
+  function automatic void crosscheck_offsets(tb_frame fr);
+    for (int b = 0; b < fr.mb; b++) begin
+      for (int j = 0; j < fr.nb; j++) begin
+        fr.shift[b][j] = dv_code_shift(fr.code, b, j);
+      end
+    end
+    fr.offsets.delete();
+    for (int k = 0; k < fr.layers; k++) begin
+      fr.offsets.push_back(own_offset(fr, k));
+      if (fr.offsets[k] != dv_model_offset(fr.handle, k)) begin
+        mismatch(fr, k, -1, "testbench d_k against the model", dv_model_offset(fr.handle, k),
+                 fr.offsets[k]);
+        return;
+      end
+    end
+  endfunction
+
+  // a frame from a slot with unwritten entries runs with no model; its layers are counted
+  // and timed, and its status is checked at the ports
+  function automatic void start_undefined(tb_frame fr);
+    fr.nb = geom_nb[fr.slot];
+    fr.mb = geom_mb[fr.slot];
+    fr.n = fr.nb * int'(Z);
+    fr.dec_beats = (fr.n + int'(OUT_DECS_PER_BEAT) - 1) / int'(OUT_DECS_PER_BEAT);
+    fr.shift = slot_shift[fr.slot];
+    fr.offsets.delete();
+    fr.layers = -1;
+    fr.term_offset = -1;
+    fr.slot_free = fr.t_last + FORMULA_A + int'(Z) - 1;
+  endfunction
+
+  // issue cycle of a layer of such a frame, by the formula on the shifts read back
+  function automatic void undefined_layer(tb_frame fr, int k, int stage, string point);
+    longint when;
+    if (stage == int'(STAGE_CN_WRITE)) begin
+      if (k != fr.offsets.size()) begin
+        mismatch(fr, k, -1, {point, " layer of a frame with unwritten entries"},
+                 fr.offsets.size(), k);
+        return;
+      end
+      fr.offsets.push_back(own_offset(fr, k));
+      fr.cn_cycle_last = cycle;
+    end else if (k >= fr.offsets.size()) begin
+      fail($sformatf("frame=%0d %s write of layer %0d before its CN write", fr.index, point, k));
+      return;
+    end
+    when = fr.t_last + FORMULA_A + fr.offsets[k] + stage;
+    if (cycle != when) begin
+      mismatch(fr, k, -1, {point, " write cycle - T_L, unwritten entries"}, when - fr.t_last,
+               cycle - fr.t_last);
+    end
+  endfunction
+
+  // the frame after one with unwritten entries starts once that one has issued its last layer
+  function automatic void check_after_undefined(tb_frame fr);
+    tb_frame next;
+    if (started_q.size() <= fr.index + 1) return;
+    next = started_q[fr.index+1];
+    if (next.t_last <= fr.t_last + FORMULA_A + fr.term_offset) begin
+      fail($sformatf(
+           "frame=%0d tlast accepted at %0d, frame %0d issues its last layer at %0d",
+           next.index,
+           next.t_last,
+           fr.index,
+           fr.t_last + FORMULA_A + fr.term_offset
+           ));
+    end
+  endfunction
+
+  // first output beat of such a frame: every layer is in, so the terminating one is known
+  function automatic void end_undefined(tb_frame fr);
+    fr.layers = fr.cn_next;
+    if (fr.layers == 0 || fr.offsets.size() != fr.layers) begin
+      fail($sformatf("frame=%0d with unwritten entries: %0d CN writes, %0d timed", fr.index,
+                     fr.cn_next, fr.offsets.size()));
+      fr.term_offset = 0;
+      return;
+    end
+    fr.term_offset = fr.offsets[fr.layers-1];
+    check_after_undefined(fr);
+  endfunction
+
+  // decisions are undefined, the bits past the last symbol are not
+  function automatic void check_undefined_beat(tb_frame fr, int beat);
+    int n;
+    for (int i = 0; i < OUT_W / SYM_W; i++) begin
+      n = beat * int'(OUT_DECS_PER_BEAT) + i;
+      if (n >= fr.n && m_axis_tdata[i*SYM_W+:SYM_W] != '0) begin
+        mismatch(fr, -1, -1, $sformatf("unused bits of beat %0d", beat), 0, 1);
+        return;
+      end
+    end
+    if ((m_axis_tdata >> (SYM_W * (OUT_W / SYM_W))) != '0) begin
+      mismatch(fr, -1, -1, $sformatf("unused top bits of beat %0d", beat), 0, 1);
+    end
+  endfunction
+
+  // status of such a frame: CONVERGED is undefined, the rest follows from the layers seen
+  function automatic void check_undefined_status(tb_frame fr);
+    status_word_t seen;
+    int m;
+    int t;
+    seen = m_axis_tdata;
+    m = fr.mb * int'(Z);
+    t = fr.layers - 1;
+    if (seen.seq_num != seq_t'(fr.seq)) mismatch(fr, -1, -1, "SEQ", fr.seq, seen.seq_num);
+    if (seen.code_slot != 1'(fr.slot)) mismatch(fr, -1, -1, "SLOT", fr.slot, seen.code_slot);
+    if (seen.err_len || seen.err_slot) begin
+      mismatch(fr, -1, -1, "ERR_LEN,ERR_SLOT", 0, {seen.err_len, seen.err_slot});
+    end
+    if (seen.reserved != '0) mismatch(fr, -1, -1, "status reserved", 0, 1);
+    if (int'(seen.term_layer) != t) mismatch(fr, -1, -1, "LAYER against layers issued", t,
+                                             seen.term_layer);
+    if (int'(seen.iters) != t / m + 1) mismatch(fr, -1, -1, "ITERS against LAYER", t / m + 1,
+                                                seen.iters);
+    if (t >= fr.imax * m) mismatch(fr, -1, -1, "layers past IMAX", fr.imax * m - 1, t);
+    if (!seen.converged && t != fr.imax * m - 1) begin
+      mismatch(fr, -1, -1, "LAYER of a frame not converged", fr.imax * m - 1, t);
+    end
+    if (fr.llr_next != fr.layers) mismatch(fr, -1, -1, "LLR writes", fr.layers, fr.llr_next);
+    fr.converged = int'(seen.converged);
+    fr.iters = int'(seen.iters);
+    fr.term_layer = int'(seen.term_layer);
+  endfunction
+
   // first beat and tlast acceptance
   function automatic void watch_input();
     tb_frame fr;
@@ -539,6 +696,7 @@ module fk_tb;
       check_first_beat(fr);
       fr.slot_valid = slot_valid[s_axis_tuser];
       fr.code_beats = code_of_slot_beats(int'(s_axis_tuser));
+      fr.undefined = fr.slot_valid && slot_undefined[s_axis_tuser];
       if (fr.slot_valid) begin
         if (slot_code[fr.slot] != fr.code) begin
           fail($sformatf(
@@ -574,7 +732,9 @@ module fk_tb;
     start_count++;
     tag_frame[fr.tag] = fr;
     in_frame = null;
-    if (fr.decoded) begin
+    if (fr.decoded && fr.undefined) begin
+      start_undefined(fr);
+    end else if (fr.decoded) begin
       fr.nb = dv_code_param(fr.code, CODE_NB);
       fr.mb = dv_code_param(fr.code, CODE_MB);
       fr.n = dv_code_param(fr.code, CODE_N);
@@ -617,6 +777,7 @@ module fk_tb;
                ));
         end
         if (corners_on) count_corners(fr);
+        if (offsets_crosscheck) crosscheck_offsets(fr);
         frames_decoded++;
       end
     end
@@ -796,6 +957,7 @@ module fk_tb;
       out_frame = out_q.pop_front();
       out_beat = 0;
       out_frame.t_out = cycle;
+      if (out_frame.undefined) end_undefined(out_frame);
       if (out_frame.decoded) begin
         check_latency(out_frame);
       end
@@ -812,7 +974,9 @@ module fk_tb;
                {m_axis_tuser, m_axis_tlast});
     end
     if (!m_axis_tlast) begin
-      if (fr.decoded && out_beat < fr.dec_beats) begin
+      if (fr.undefined && out_beat < fr.dec_beats) begin
+        check_undefined_beat(fr, out_beat);
+      end else if (fr.decoded && out_beat < fr.dec_beats) begin
         check_decisions(fr, out_beat);
       end
       out_beat++;
@@ -820,9 +984,13 @@ module fk_tb;
     end
 
     // status beat
-    check_status(fr);
+    if (fr.undefined) begin
+      check_undefined_status(fr);
+    end else begin
+      check_status(fr);
+    end
 `ifndef FK_TB_NETLIST
-    if (fr.decoded && (fr.cn_next != fr.layers || fr.llr_next != fr.layers)) begin
+    if (fr.decoded && !fr.undefined && (fr.cn_next != fr.layers || fr.llr_next != fr.layers)) begin
       fail($sformatf(
            "frame=%0d missing layers: model %0d, CN writes %0d, LLR writes %0d",
            fr.index,
@@ -834,7 +1002,7 @@ module fk_tb;
 `endif
     fr.t_status = cycle;
     fr.done = 1'b1;
-    if (fr.decoded) begin
+    if (fr.decoded && !fr.undefined) begin
       fr.rx_errors = dv_frame_symbol_errors(fr.id, fr.rx_dec);
       if (fr.converged != 0 && fr.tau >= fr.mb * int'(Z) && dv_frame_syndrome(
               fr.id, fr.rx_dec
@@ -884,6 +1052,10 @@ module fk_tb;
       fr.cn_next = k + 1;
     end else begin
       fr.llr_next = k + 1;
+    end
+    if (fr.undefined) begin
+      undefined_layer(fr, k, stage, point);
+      return null;
     end
     if (k >= fr.layers) begin
       fail($sformatf(
@@ -1041,6 +1213,8 @@ module fk_tb;
     busy_terms = 0;
     limit_same_cycle = 0;
     corners_on = 1'b0;
+    slot_undefined = '{default: 1'b0};
+    offsets_crosscheck = 1'b0;
     apb_back_to_back = 0;
     apb_prev_done = 1'b0;
     for (int b = 0; b < 4; b++) begin

@@ -188,6 +188,11 @@ package fk_tb_pkg;
     int rx_dec[N_CAP];
     int rx_errors;
 
+    // frame from a slot with table entries never written
+    bit undefined;
+    int shift[4][32];
+    int offsets[$];
+
     function new(int frame_id, int frame_code, int frame_slot);
       id = frame_id;
       code = frame_code;
@@ -208,6 +213,7 @@ package fk_tb_pkg;
       seen_gap = -1;
       rx_errors = 0;
       theta_layers = 0;
+      undefined = 1'b0;
     endfunction
   endclass
 

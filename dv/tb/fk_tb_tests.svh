@@ -1958,6 +1958,138 @@ task automatic test_geomfirst();
   wait_idle();
 endtask
 
+// every SHIFT entry of a slot read back for the testbench's latency formula, and the table
+// entries found out of range
+task automatic read_slot_tables(input int slot, input int nb, output int shifts_high,
+                                output int mults_zero);
+  int value;
+  shifts_high = 0;
+  mults_zero = 0;
+  for (int b = 0; b < int'(MB_MAX); b++) begin
+    for (int j = 0; j < int'(NB_MAX); j++) begin
+      reg_read(shift_addr(slot, b, j), value);
+      slot_shift[slot][b][j] = value;
+      shifts_high += j < nb && value >= int'(Z);
+    end
+  end
+  for (int n = 0; n < nb * int'(Z); n++) begin
+    reg_read(mult_addr(slot, n), value);
+    mults_zero += value == 0;
+  end
+endtask
+
+// good frames on slot 0 around frames from slot 1, whose tables are partly unknown
+task automatic frames_around_unwritten(input int good_code, input int code,
+                                       inout tb_frame unknown_frames[$]);
+  tb_frame fr;
+  for (int i = 0; i < 2; i++) begin
+    send(new_frame(good_code, 0, KIND_AWGN, (Q == 32) ? 3000 : 1000));
+    fr = new_frame(code, 1, KIND_AWGN, (Q == 32) ? 4000 : 1250);
+    send(fr);
+    unknown_frames.push_back(fr);
+  end
+  send(new_frame(good_code, 0, KIND_AWGN, (Q == 32) ? 3000 : 1000));
+  wait_idle();
+endtask
+
+// slot 1 loaded with every entry, and the frames from it while entries were unwritten
+task automatic end_unwritten(input int good_code, input int code,
+                             input tb_frame unknown_frames[$]);
+  slot_undefined[1] = 1'b0;
+  configure_slot(1, code);
+  send_batch(code, 1, KIND_AWGN, (Q == 32) ? 4000 : 1250, 2);
+  send_batch(good_code, 0, KIND_CLEAN, 0, 1);
+  wait_idle();
+  foreach (unknown_frames[i]) begin
+    tb_frame fr;
+    fr = unknown_frames[i];
+    if (!fr.done || !fr.undefined) begin
+      fail($sformatf("frame %0d from the slot with unwritten entries not seen as such",
+                     fr.index));
+    end
+    $display("RESULT %s frame %0d: layers %0d, CONVERGED %0d, latency %0d", test_name, fr.index,
+             fr.layers, fr.converged, fr.t_out - fr.t_last);
+  end
+endtask
+
+// frames from a VALID slot with SHIFT and MULT entries never written since power-up
+task automatic test_unwritten();
+  int small_code;
+  int full_code;
+  int nb;
+  int mb;
+  int shifts_high;
+  int mults_zero;
+  tb_frame unknown_frames[$];
+  small_code = load_code("small");
+  full_code = load_code("full");
+  nb = dv_code_param(full_code, CODE_NB);
+  mb = dv_code_param(full_code, CODE_MB);
+  offsets_crosscheck = 1'b1;
+  configure_slot(0, small_code);
+  src_gap_pct = 20;
+  sink_ready_pct = 70;
+
+  // GEOM and VALID alone
+  read_slot_tables(1, nb, shifts_high, mults_zero);
+  $display("RESULT %s no entry written: %0d shifts at Z or more, %0d multipliers zero",
+           test_name, shifts_high, mults_zero);
+  slot_undefined[1] = 1'b1;
+  revalidate_slot(1, full_code);
+  frames_around_unwritten(small_code, full_code, unknown_frames);
+
+  // half of the entries written
+  reg_write(slot_addr(1, 0), 0);
+  for (int b = 0; b < mb; b++) begin
+    for (int j = 0; j < nb; j++) begin
+      if ((b + j) % 2 == 0) reg_write(shift_addr(1, b, j), dv_code_shift(full_code, b, j));
+    end
+  end
+  for (int n = 0; n < nb * int'(Z); n += 2) begin
+    reg_write(mult_addr(1, n), dv_code_mult(full_code, n));
+  end
+  read_slot_tables(1, nb, shifts_high, mults_zero);
+  $display("RESULT %s half written: %0d shifts at Z or more, %0d multipliers zero", test_name,
+           shifts_high, mults_zero);
+  reg_write(slot_addr(1, 0), 1);
+  frames_around_unwritten(small_code, full_code, unknown_frames);
+
+  end_unwritten(small_code, full_code, unknown_frames);
+endtask
+
+// the same with every SHIFT entry written and MULT never written
+task automatic test_unwrittenmult();
+  int small_code;
+  int full_code;
+  int nb;
+  int mb;
+  int shifts_high;
+  int mults_zero;
+  tb_frame unknown_frames[$];
+  small_code = load_code("small");
+  full_code = load_code("full");
+  nb = dv_code_param(full_code, CODE_NB);
+  mb = dv_code_param(full_code, CODE_MB);
+  offsets_crosscheck = 1'b1;
+  configure_slot(0, small_code);
+  src_gap_pct = 20;
+  sink_ready_pct = 70;
+
+  for (int b = 0; b < mb; b++) begin
+    for (int j = 0; j < nb; j++) begin
+      reg_write(shift_addr(1, b, j), dv_code_shift(full_code, b, j));
+    end
+  end
+  read_slot_tables(1, nb, shifts_high, mults_zero);
+  $display("RESULT %s shifts written: %0d shifts at Z or more, %0d multipliers zero", test_name,
+           shifts_high, mults_zero);
+  if (shifts_high != 0) fail("test setup: shift read back out of range after its write");
+  slot_undefined[1] = 1'b1;
+  revalidate_slot(1, full_code);
+  frames_around_unwritten(small_code, full_code, unknown_frames);
+  end_unwritten(small_code, full_code, unknown_frames);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -1986,6 +2118,8 @@ task automatic run_test(input string name);
     "ignored": test_ignored();
     "resetwait": test_resetwait();
     "geomfirst": test_geomfirst();
+    "unwritten": test_unwritten();
+    "unwrittenmult": test_unwrittenmult();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
