@@ -131,6 +131,11 @@ also compared with the model's on every good frame.
    * - ``unwrittenmult``
      - The same with every SHIFT entry of the full code written and no MULT
        entry, so that only the multipliers are unknown.
+   * - ``midsize``
+     - Codes of 17 x 3 and 11 x 4 blocks (gf32) and of 9 x 4 and 9 x 3 blocks
+       (gf64) on the two slots, with noiseless and noisy frames on random
+       slots, gaps at the source, backpressure, and an early and a late
+       tlast on the mid-size beat count.
 
 The frames that ``tausmall`` picks with SEED = 11 are these (small codes,
 Imax 6, ``make test``). Every one ended at the layer that the termination
@@ -182,8 +187,6 @@ These behaviours of the interface specification have no top-level test:
 
 * SEQ wrapping at 2^16 and the counters at 2^32. Reaching the wrap of SEQ
   takes 65,536 frames, and the testbench keeps the record of every frame.
-* gf64 codes with Mb = 3, and codes with Nb other than 4 and the maximum. No
-  code of the test cases has that shape.
 
 Coverage
 --------

@@ -2090,6 +2090,44 @@ task automatic test_unwrittenmult();
   end_unwritten(small_code, full_code, unknown_frames);
 endtask
 
+// codes between Nb = 4 and the maximum, on both slots, with random traffic and backpressure
+task automatic test_midsize();
+  int mid_code;
+  int mid2_code;
+  int beats;
+  int slot;
+  int ebn0[3];
+  tb_frame clean[2];
+  mid_code = load_code("mid");
+  mid2_code = load_code("mid2");
+  beats = dv_code_param(mid_code, CODE_BEATS);
+  ebn0 = (Q == 32) ? '{3000, 3500, 4000} : '{750, 1000, 1250};
+  configure_slot(0, mid_code);
+  configure_slot(1, mid2_code);
+  src_gap_pct = 30;
+  sink_ready_pct = 60;
+  clean[0] = new_frame(mid_code, 0, KIND_CLEAN, 0);
+  clean[1] = new_frame(mid2_code, 1, KIND_CLEAN, 0);
+  send(clean[0]);
+  send(clean[1]);
+  foreach (ebn0[i]) begin
+    for (int f = 0; f < 5; f++) begin
+      slot = dv_rand(2);
+      send(new_frame(slot != 0 ? mid2_code : mid_code, slot, KIND_AWGN, ebn0[i]));
+    end
+  end
+
+  // beat counts of the mid-size geometry
+  send_length(mid_code, 0, KIND_CLEAN, 0, beats - 1);
+  send_length(mid_code, 0, KIND_CLEAN, 0, beats + 1);
+  send_batch(mid2_code, 1, KIND_AWGN, ebn0[1], 2);
+  wait_idle();
+  foreach (clean[i]) begin
+    if (!clean[i].decoded) fail($sformatf("noiseless frame %0d not decoded", clean[i].index));
+    check_noiseless(clean[i]);
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -2120,6 +2158,7 @@ task automatic run_test(input string name);
     "geomfirst": test_geomfirst();
     "unwritten": test_unwritten();
     "unwrittenmult": test_unwrittenmult();
+    "midsize": test_midsize();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
