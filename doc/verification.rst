@@ -171,11 +171,14 @@ The test ``unwritten`` is a listed known issue on gf32. With SEED = 11, and
 with each SEED from 1 to 8, at least one shift that was never written read
 back as Z or more, and the sequencer checker's lane address property
 (``a_lane_addr`` in ``rtl/check/fk_seq_check.sv``), which expects the lane
-address (r + s) mod Z, failed on the first frame from that slot and stopped
+address (r + s) mod Z, failed once a frame from that slot ran, which stopped
 the run. In a copy of the test that switched the assertions off with
-``$assertoff`` (which the simulator may apply to every checker), the same
-seeds passed every check of the test, so the frames completed by the latency
-formula with the shifts taken modulo Z.
+``$assertoff`` (which the simulator may apply to every checker), SEED = 1, 2,
+4, 5, 8 and 11 passed every check of the test, so those frames completed by
+the latency formula with the shifts taken modulo Z. On gf64 with SEED = 11 no
+shift that was never written read back as Z or more, and the test passes
+there, so the gf64 list does not mark it. Other seeds have not been run on
+gf64.
 
 With SEED = 3 or 6, gf32 ``smoke`` fails in the first clock cycle, where
 ``m_axis_tvalid`` (SEED = 3 and 6) and ``s_axis_tready`` and ``pready``
