@@ -1879,6 +1879,255 @@ task automatic test_resetwait();
   foreach (done_q[i]) check_noiseless(done_q[i]);
 endtask
 
+// a GEOM write whose access phase is the given number of cycles after the accepted first beat
+// of a held frame
+task automatic geom_with_first_beat(input tb_frame fr, input int geom, input int delta,
+                                    output bit err);
+  int unused;
+  int base;
+  base = in_count;
+  wait_held(fr);
+  @(posedge clk);
+  fr.hold_until = cycle + 1 + (delta < 0 ? -delta : 0);
+  if (delta > 0) repeat (delta) @(posedge clk);
+  apb_transfer(1'b1, slot_addr(fr.slot, 'h4), geom, 4'hf, unused, err);
+  while (in_count == base) @(posedge clk);
+  if (apb_last_cycle - fr.t_first != delta) begin
+    fail($sformatf("test setup: GEOM access phase in cycle %0d, first beat in cycle %0d",
+                   apb_last_cycle, fr.t_first));
+  end
+endtask
+
+// GEOM written in the cycle of a first beat on a slot that is not VALID, and one cycle
+// before and after; the beat sees GEOM as it was before the write
+task automatic test_geomfirst();
+  int small_code;
+  int full_code;
+  int old_code;
+  int new_code;
+  int want_len;
+  bit err;
+  tb_frame fr;
+  tb_frame next;
+  small_code = load_code("small");
+  full_code = load_code("full");
+  configure_slot(0, small_code);
+  src_gap_pct = 0;
+
+  for (int longer = 0; longer < 2; longer++) begin
+    for (int delta = -1; delta <= 1; delta++) begin
+      old_code = longer != 0 ? small_code : full_code;
+      new_code = longer != 0 ? full_code : small_code;
+      reg_write(slot_addr(1, 'h4), code_geom(old_code));
+      reg_write(ADDR_ERROR, 3);
+      sink_ready_pct = 100;
+      fr = held_frame(old_code, 1, dv_code_param(old_code, CODE_BEATS), 0);
+      geom_with_first_beat(fr, code_geom(new_code), delta, err);
+      expect_response($sformatf("GEOM write %0d cycles after a first beat", delta), err, 1'b0);
+
+      // a good frame and one on the new count behind it, into a slow sink
+      sink_ready_pct = 40;
+      send(new_frame(small_code, 0, KIND_AWGN, (Q == 32) ? 3500 : 1250));
+      next = new_frame(new_code, 1, KIND_CLEAN, 0);
+      next.send_beats = dv_code_param(new_code, CODE_BEATS);
+      send(next);
+      send(new_frame(small_code, 0, KIND_CLEAN, 0));
+      wait_idle();
+
+      want_len = delta < 0;
+      if (!fr.done || !fr.err_slot || fr.err_len != want_len) begin
+        fail($sformatf(
+             "GEOM write %0d cycles after a first beat: ERR_SLOT %0d ERR_LEN %0d, expected 1 %0d",
+             delta, fr.err_slot, fr.err_len, want_len));
+      end
+      if (!next.done || !next.err_slot || next.err_len) begin
+        fail($sformatf("frame on the new GEOM: ERR_SLOT %0d ERR_LEN %0d, expected 1 0",
+                       next.err_slot, next.err_len));
+      end
+      expect_register("ERROR after a GEOM write with a first beat", ADDR_ERROR, 2 | want_len);
+      expect_register("GEOM after a write with a first beat", slot_addr(1, 'h4),
+                      code_geom(new_code));
+    end
+  end
+
+  // the slot decodes on the last GEOM once loaded
+  sink_ready_pct = 60;
+  configure_slot(1, full_code);
+  send_batch(full_code, 1, KIND_AWGN, (Q == 32) ? 4000 : 1250, 2);
+  send_batch(small_code, 0, KIND_CLEAN, 0, 1);
+  wait_idle();
+endtask
+
+// every SHIFT entry of a slot read back for the testbench's latency formula, and the table
+// entries found out of range
+task automatic read_slot_tables(input int slot, input int nb, output int shifts_high,
+                                output int mults_zero);
+  int value;
+  shifts_high = 0;
+  mults_zero = 0;
+  for (int b = 0; b < int'(MB_MAX); b++) begin
+    for (int j = 0; j < int'(NB_MAX); j++) begin
+      reg_read(shift_addr(slot, b, j), value);
+      slot_shift[slot][b][j] = value;
+      shifts_high += j < nb && value >= int'(Z);
+    end
+  end
+  for (int n = 0; n < nb * int'(Z); n++) begin
+    reg_read(mult_addr(slot, n), value);
+    mults_zero += value == 0;
+  end
+endtask
+
+// good frames on slot 0 around frames from slot 1, whose tables are partly unknown
+task automatic frames_around_unwritten(input int good_code, input int code,
+                                       inout tb_frame unknown_frames[$]);
+  tb_frame fr;
+  for (int i = 0; i < 2; i++) begin
+    send(new_frame(good_code, 0, KIND_AWGN, (Q == 32) ? 3000 : 1000));
+    fr = new_frame(code, 1, KIND_AWGN, (Q == 32) ? 4000 : 1250);
+    send(fr);
+    unknown_frames.push_back(fr);
+  end
+  send(new_frame(good_code, 0, KIND_AWGN, (Q == 32) ? 3000 : 1000));
+  wait_idle();
+endtask
+
+// slot 1 loaded with every entry, and the frames from it while entries were unwritten
+task automatic end_unwritten(input int good_code, input int code,
+                             input tb_frame unknown_frames[$]);
+  slot_undefined[1] = 1'b0;
+  configure_slot(1, code);
+  send_batch(code, 1, KIND_AWGN, (Q == 32) ? 4000 : 1250, 2);
+  send_batch(good_code, 0, KIND_CLEAN, 0, 1);
+  wait_idle();
+  foreach (unknown_frames[i]) begin
+    tb_frame fr;
+    fr = unknown_frames[i];
+    if (!fr.done || !fr.undefined) begin
+      fail($sformatf("frame %0d from the slot with unwritten entries not seen as such",
+                     fr.index));
+    end
+    $display("RESULT %s frame %0d: layers %0d, CONVERGED %0d, latency %0d", test_name, fr.index,
+             fr.layers, fr.converged, fr.t_out - fr.t_last);
+  end
+endtask
+
+// frames from a VALID slot with SHIFT and MULT entries never written since power-up
+task automatic test_unwritten();
+  int small_code;
+  int full_code;
+  int nb;
+  int mb;
+  int shifts_high;
+  int mults_zero;
+  tb_frame unknown_frames[$];
+  small_code = load_code("small");
+  full_code = load_code("full");
+  nb = dv_code_param(full_code, CODE_NB);
+  mb = dv_code_param(full_code, CODE_MB);
+  offsets_crosscheck = 1'b1;
+  configure_slot(0, small_code);
+  src_gap_pct = 20;
+  sink_ready_pct = 70;
+
+  // GEOM and VALID alone
+  read_slot_tables(1, nb, shifts_high, mults_zero);
+  $display("RESULT %s no entry written: %0d shifts at Z or more, %0d multipliers zero",
+           test_name, shifts_high, mults_zero);
+  slot_undefined[1] = 1'b1;
+  revalidate_slot(1, full_code);
+  frames_around_unwritten(small_code, full_code, unknown_frames);
+
+  // half of the entries written
+  reg_write(slot_addr(1, 0), 0);
+  for (int b = 0; b < mb; b++) begin
+    for (int j = 0; j < nb; j++) begin
+      if ((b + j) % 2 == 0) reg_write(shift_addr(1, b, j), dv_code_shift(full_code, b, j));
+    end
+  end
+  for (int n = 0; n < nb * int'(Z); n += 2) begin
+    reg_write(mult_addr(1, n), dv_code_mult(full_code, n));
+  end
+  read_slot_tables(1, nb, shifts_high, mults_zero);
+  $display("RESULT %s half written: %0d shifts at Z or more, %0d multipliers zero", test_name,
+           shifts_high, mults_zero);
+  reg_write(slot_addr(1, 0), 1);
+  frames_around_unwritten(small_code, full_code, unknown_frames);
+
+  end_unwritten(small_code, full_code, unknown_frames);
+endtask
+
+// the same with every SHIFT entry written and MULT never written
+task automatic test_unwrittenmult();
+  int small_code;
+  int full_code;
+  int nb;
+  int mb;
+  int shifts_high;
+  int mults_zero;
+  tb_frame unknown_frames[$];
+  small_code = load_code("small");
+  full_code = load_code("full");
+  nb = dv_code_param(full_code, CODE_NB);
+  mb = dv_code_param(full_code, CODE_MB);
+  offsets_crosscheck = 1'b1;
+  configure_slot(0, small_code);
+  src_gap_pct = 20;
+  sink_ready_pct = 70;
+
+  for (int b = 0; b < mb; b++) begin
+    for (int j = 0; j < nb; j++) begin
+      reg_write(shift_addr(1, b, j), dv_code_shift(full_code, b, j));
+    end
+  end
+  read_slot_tables(1, nb, shifts_high, mults_zero);
+  $display("RESULT %s shifts written: %0d shifts at Z or more, %0d multipliers zero", test_name,
+           shifts_high, mults_zero);
+  if (shifts_high != 0) fail("test setup: shift read back out of range after its write");
+  slot_undefined[1] = 1'b1;
+  revalidate_slot(1, full_code);
+  frames_around_unwritten(small_code, full_code, unknown_frames);
+  end_unwritten(small_code, full_code, unknown_frames);
+endtask
+
+// codes between Nb = 4 and the maximum, on both slots, with random traffic and backpressure
+task automatic test_midsize();
+  int mid_code;
+  int mid2_code;
+  int beats;
+  int slot;
+  int ebn0[3];
+  tb_frame clean[2];
+  mid_code = load_code("mid");
+  mid2_code = load_code("mid2");
+  beats = dv_code_param(mid_code, CODE_BEATS);
+  ebn0 = (Q == 32) ? '{3000, 3500, 4000} : '{750, 1000, 1250};
+  configure_slot(0, mid_code);
+  configure_slot(1, mid2_code);
+  src_gap_pct = 30;
+  sink_ready_pct = 60;
+  clean[0] = new_frame(mid_code, 0, KIND_CLEAN, 0);
+  clean[1] = new_frame(mid2_code, 1, KIND_CLEAN, 0);
+  send(clean[0]);
+  send(clean[1]);
+  foreach (ebn0[i]) begin
+    for (int f = 0; f < 5; f++) begin
+      slot = dv_rand(2);
+      send(new_frame(slot != 0 ? mid2_code : mid_code, slot, KIND_AWGN, ebn0[i]));
+    end
+  end
+
+  // beat counts of the mid-size geometry
+  send_length(mid_code, 0, KIND_CLEAN, 0, beats - 1);
+  send_length(mid_code, 0, KIND_CLEAN, 0, beats + 1);
+  send_batch(mid2_code, 1, KIND_AWGN, ebn0[1], 2);
+  wait_idle();
+  foreach (clean[i]) begin
+    if (!clean[i].decoded) fail($sformatf("noiseless frame %0d not decoded", clean[i].index));
+    check_noiseless(clean[i]);
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -1906,6 +2155,10 @@ task automatic run_test(input string name);
     "geomlate": test_geomlate();
     "ignored": test_ignored();
     "resetwait": test_resetwait();
+    "geomfirst": test_geomfirst();
+    "unwritten": test_unwritten();
+    "unwrittenmult": test_unwrittenmult();
+    "midsize": test_midsize();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
