@@ -184,7 +184,7 @@ below are what that found.
      - Corrected.
      - None needed.
    * - 16
-     - A write-back is at most 63 + 47 = 110, so the clamp at 127 in the
+     - A write-back is at most 63 + 47 + 2 = 112, so the clamp at 127 in the
        LLR update never acts, and a mutant that removes it is equivalent.
      - Minor
      - The decoding-algorithm chapter gives the bound.
@@ -223,3 +223,128 @@ below are what that found.
      - ``make test``, test ``resetwait``: the wait states of an access set up
        in the cycle in which ``rst_n`` rises and in the last closed cycle, and
        the closed ports after every reset in every test.
+
+Recovery outside S_L and the VN lane rebuild
+--------------------------------------------
+
+The value of the symbols outside S_L became I_L plus a build offset, lowered
+to E_L at lanes pa_L and pb_L. The a posteriori read moved to S1, the 1-MF
+select to S2, the D2N of the update to S4 ahead of the delay line, and the
+hard decision's argmin onto the shared minimum selector. Both changes were
+worked through against the decoding-algorithm, microarchitecture and
+interface chapters, the RTL and the C model, and the rows below are what that
+found. The model runs named here were made with the ``fer`` program and a
+probe program linked to the model. The top-level testbench was not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 21
+     - A write-back now reaches 63 + 49 = 112 on gf32 and 63 + 48 = 111 on
+       gf64, because I_L is 47 wherever every lane holds Q' = 63 outside a
+       few symbols, which is the usual state of a confident frame. The LLR
+       update's bound checker still allows 110 at most (``a_write_range``,
+       WRITE_MAX = MSG_MAX + 47 in ``rtl/check/fk_llr_update_check.sv``),
+       and row 16 gives the same bound. In the model, a noiseless frame of
+       a random codeword on the gf32 test code ``small`` writes 112 at
+       layer 62, lane 1, symbol 0, and one on the gf64 test code ``full``
+       writes 111 at layer 0, lane 1. All 20 gf32 frames at 4.5 dB on
+       ``full`` had such write-backs. The testbench compares every
+       write-back of the RTL with the model, so the assertion must fail on
+       such frames, which ``smoke`` sends on both codes.
+     - Serious, as it stops ``make test`` on a correct design
+     - The bound checker's WRITE_MAX adds C2V_REST, and row 16 gives 112.
+     - ``make test``, test ``smoke``: noiseless frames of both codes reach
+       the new bound. The failure of the present checker was found from the
+       model's write-backs and the checker's text, not from a run of the
+       testbench.
+   * - 22
+     - The error-rate figures of the chosen rule (the table "Error rate of
+       the chosen rule" in the decoding-algorithm chapter, and the README's
+       error-rate rows and first known issue) were measured with the
+       previous recovery, and the README still says that entry L's per-lane
+       value was kept. The fixed-point model now gives, with the 2,000-frame run of that table
+       (codes/r087.json, 4.0 to 4.5 dB in steps of 0.125, seed 1), FER
+       0.3175, 0.1115, 0.026, 0.0055 and 0.0005, a crossing of FER 1e-2 at
+       4.33 dB against the 4.40 dB given. The gf64 run of 1,000 frames at
+       1.0, 1.25 and 1.5 dB gives 0.661, 0.047 and 0.003, 1.39 dB against
+       1.47 dB. The gaps to the floating-point crossings in the same table
+       would be 0.18 and 0.29 dB, so the gf32 statement that the target is
+       missed may no longer hold.
+     - Minor
+     - Not fixed. The four ``make fer`` runs of the table must be made
+       again, floating-point column included, and the README's figures and
+       known issue written from them.
+     - The ``make fer`` runs of that table. Only their fixed-point column
+       was rerun here (``fer`` with ``--float 0``), and the 20,000-frame
+       runs were not.
+   * - 23
+     - The table of decoders compared in the section on the sources of the
+       error-rate loss names ``make fer`` settings for rows 2 and 4 (the
+       defaults and ``FER_FLOAT_CN=short``), but those settings now run the
+       new recovery, so no target of the tree gives the figures of those
+       rows. Row 5 is listed with no results, and the gf64 points are named
+       with no gf64 table. In the fixed-point choices, the sentence that on
+       gf64 the error rate rises steeply with c in both directions holds
+       for the first sweep only. In the second sweep c = 1 gave 0.0465 and
+       0.0005 against 0.1275 and 0.0425 for c = 0, and c = 1 is the chosen
+       value.
+     - Minor
+     - Not fixed. Rows 2 and 4 must be run again with the current rule, or
+       marked as not reproducible from the tree. Row 5 and the gf64 rows
+       must be given or removed, and the sentence limited to the first
+       sweep.
+     - None needed.
+   * - 24
+     - No fault was found in the recovery rule of the model
+       (``fk_c2v_core``) and the RTL (``fk_c2v_recover``), which were
+       compared by reading at these cases: E_L = I_L (pa_L and pb_L take
+       I_L, other lanes I_L + c), E_L = I_L + 1 on gf32 (I_L + 1 at pa_L
+       and pb_L), E_L at I_L + c or more (one value on every lane), I_L = 0
+       (c, or min(E_L, c) at pa_L and pb_L), and I_L = 47 (49 or 48 with no
+       clamp, since the sum is one bit wider than a message). The L-th
+       entry always exists, because the L one-deviation candidates are
+       always valid or repeat an earlier entry, and every entry has E at
+       least I, so a two-deviation entry in place L follows the same rule.
+       The chapter's claims that the clamp at 63 never acts and that the
+       value differs between lanes only where E_L is below I_L + c hold.
+       The hard decision and the valid-layer rule are unchanged, because
+       every recovered value is at least 0 and R(z*) is 0, so the decision
+       at theta = 0 is still z_j. The Q total of the VN lane (8 bits, at
+       most 127 + 63) and the write-back sum (7 bits) keep their range.
+     - None
+     - None
+     - A model and RTL comparison at these boundaries is reached only by
+       the top-level tests, which were not run in this review.
+   * - 25
+     - No fault was found in the rebuilt pipeline for these cases: a writer
+       issued in cycle c and a reader of the same address issued in
+       c + 7 (the read register takes the write data at the end of c + 7,
+       as the registered address did before), in c + 6 (held by the
+       scoreboard over S1 to S6) and in c + 8 (read from the entry); a
+       squashed writer (no write enable, so nothing is forwarded); a first
+       touch layer (reads the bank, then takes the ingest data in S2);
+       frame k + 1 behind a frame k that stops on its last layer (the
+       read, write and forwarding use the lane write enables, which carry
+       the stop by frame tag as before). The read edge, the write edge and
+       the decision write stay at the ends of S1, S8 and S10, so the
+       latency formula and its constants A and X are unchanged. The new
+       C2V offset theta + z_j of S8 equals the stored z*_j of an enabled
+       lane, and the D2N in S4 undoes the N2D of S3, so the delay line
+       carries Q' in symbol order. In the argmin each key has the
+       reference bit as its lowest bit, the minimum selector keeps the
+       first of equal keys, and the groups are contiguous and ascending
+       (gf32: eight quarters, then four pairs, then four; gf64: sixteen
+       quarters, then four of four, then four), so a tie goes to z_j and
+       then to the lowest symbol. The chapter's stage table matches the
+       RTL.
+     - None
+     - None
+     - Worked by reading. ``make test`` (tests ``stall``, ``dr1``, ``dr4``,
+       ``ties``) reaches these cases but was not run in this review.
