@@ -234,7 +234,8 @@ hard decision's argmin onto the shared minimum selector. Both changes were
 worked through against the decoding-algorithm, microarchitecture and
 interface chapters, the RTL and the C model, and the rows below are what that
 found. The model runs named here were made with the ``fer`` program and a
-probe program linked to the model. The top-level testbench was not run.
+probe program linked to the model, which is not kept. The top-level testbench
+was not run.
 
 .. list-table::
    :header-rows: 1
