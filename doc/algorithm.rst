@@ -164,37 +164,33 @@ expanded by the same rule. For lane j and normal-domain symbol a:
 * R_j(a) = 0 where a = z*_j;
 * R_j(a) = E_i where a = e_i + z*_j and j is pa_i or pb_i;
 * R_j(a) = I_i where a = e_i + z*_j and j is neither;
-* for every other a, R_j(a) = min(63, I_L + c) where j is neither pa_L nor
-  pb_L, and R_j(a) = min(E_L, 63, I_L + c) where j is pa_L or pb_L. The
-  offset c is 2 for gf32 and 1 for gf64.
+* for every other a, R_j(a) is the value that entry L gives lane j: E_L where
+  j is pa_L or pb_L, and I_L otherwise.
 
 The symbols e_i are nonzero and distinct, so exactly one case applies. In the
 delta domain of lane j's V2C message, the same rule reads: zero at theta, I or
-E at e_i + theta, and the value of the last case elsewhere. The last case
-gives one value to every symbol outside S_L of a lane. It differs between
-lanes only where E_L is below I_L + c at lanes pa_L and pb_L, which happens
-when E_L is I_L or, on gf32, I_L + 1. Every CN input is at most 47, so
-I_L + c stays below 63 and the clamp never acts.
-
-For example, gf32 with I_4 = 10 and E_4 = 47 at pa_4 = pb_4 = 3 gives 12 to
-every symbol outside S_L on every lane, lane 3 included. With E_4 = 11 lane 3
-receives 11 there and the other lanes 12.
+E at e_i + theta, and entry L's value elsewhere, which is the same selection
+for every lane.
 
 The modified trellis min-max decoder paper leaves this case open apart from a
-constant K, which it sets to E_L. The rule above was derived from the exact
-min-max value of the symbols outside S_L, computed from the same scaled
-inputs and logged against I_L and E_L on every layer after the first
-iteration of 500 frames decoded with the previous rule (entry L's per-lane
-value), at 4.25 dB (gf32) and 1.25 dB (gf64). The logging was a temporary
-build of the model and is not kept. Outside S_L the exact value is almost
-never below I_L (0.1 % of the cases on gf32, and 3 % on gf64 by one step),
-and it exceeds I_L by 2.0 (gf32) and 0.5 (gf64) on average at lanes other
-than pa_L and pb_L, and by 2.8 and 1.1 at those lanes. E_L exceeds it by 5.9 and 2.2 on average at
-pa_L and pb_L. An overestimate tells the lane that the symbols outside S_L are
-less likely than they are, which keeps a wrong lane from moving. The offset c
-is close to the average excess and decoded best among the values tried (see
-Fixed-point choices). A separate offset for lanes pa_L and pb_L gave no lower
-crossing of FER 1e-2 in those runs.
+constant K, which it sets to E_L. The per-lane value of entry L is used instead,
+because one value for every lane (E_L or I_L) decoded worse in the error-rate
+runs, and I_L alone left an error floor on gf64. A constant added to the
+per-lane value also decoded worse (see Fixed-point choices), so none is added.
+
+A further rule was derived from the exact min-max value of the symbols
+outside S_L, computed from the same scaled inputs and logged against I_L and
+E_L on every layer after the first iteration of 500 frames, at 4.25 dB (gf32)
+and 1.25 dB (gf64). The logging was a temporary build of the model and is not
+kept. Outside S_L the exact value exceeds I_L by 2.0 (gf32) and 0.5 (gf64) on
+average at lanes other than pa_L and pb_L, and E_L exceeds it by 5.9 and 2.2 at
+those lanes. The rule min(63, I_L + c), lowered to E_L at lanes pa_L and pb_L
+where E_L is smaller, with c = 2 (gf32) and 1 (gf64), crossed FER 1e-2 earlier
+on the full codes (see Sources of the error-rate loss), but decoded far worse
+on codes of four column blocks. With ``dv/tests/cases/gf64/small.json`` at
+2.0 dB (200 frames, Imax = 15, tau = M, seed 3) the fixed-point FER was 0.535
+against 0.065 with the rule above, and with ``dv/tests/cases/gf32/small.json``
+at 3.5 dB 0.60 against 0.245. It is therefore not used.
 
 LLR update and hard decision
 ----------------------------
@@ -203,8 +199,8 @@ For every lane j, with R_new,j the recovery of the new message:
 
     L_new,j(a) = min(127, Q'_j(a) + R_new,j(a))
 
-Q'_j is at most 63 and R_new,j at most 47 + c, so a write-back is at most
-112 and the clamp never acts. The channel clamp at 127 does not change any
+Q'_j is at most 63 and R_new,j at most 47, so a write-back is at most 110 and
+the clamp never acts. The channel clamp at 127 does not change any
 V2C value either, because Q' saturates at 63 first.
 
 L_new,j is written back as the a posteriori LLR of n_j. The hard decision of
@@ -282,12 +278,13 @@ decodes the same frames, with codes ``codes/r087.json`` (gf32) and
      - Row 1 stopped by the valid-layer counter with tau = M
      - ``FER_FIXED_CN=none FER_FLOAT_TAU=124`` (gf32)
    * - 6
-     - Fixed point as specified, with the current recovery
-     - defaults, fixed-point column
+     - Fixed point with the offset rule of section C2V recovery, which is not
+       kept
+     - none, the rule is not in the tree
 
-Rows 2 and 4 ran with the rule that preceded the current recovery: outside
-S_L, E_L at lanes pa_L and pb_L and I_L elsewhere. The ``fer`` program now
-applies the current rule in both. Rows 1 to 4 used ``--ebn0 4.0,4.25,4.5``
+Rows 2 and 4 use the recovery of section C2V recovery. Row 6 ran a build of
+the model with the offset rule that the same section describes and does not
+use. Rows 1 to 4 used ``--ebn0 4.0,4.25,4.5``
 (gf32) and ``--ebn0 1.0,1.25,1.5`` (gf64), row 5 ``--ebn0 4.25`` and row 6
 ``--ebn0 4.25,4.5`` with ``--float 0``. The frames of a point depend on its place in the list, so
 rows 5 and 6 decode other frames than rows 1 to 4 at the same Eb/N0.
@@ -330,9 +327,10 @@ the compressed floating-point decoder (row 2) as late as the specified one
 (row 4). At 4.25 dB the valid-layer stop with tau = M adds 1.06 iterations
 to the floating-point decoder (row 5 against row 1), the fixed-point
 arithmetic 0.04 more (row 3 against row 5) and the compression 1.6 (row 4
-against row 3). The current
-recovery removes 0.9 of those 1.6 iterations and 0.06 dB of the 0.23 dB that
-the compression lost (row 6 against row 4).
+against row 3). The offset
+rule removed 0.9 of those 1.6 iterations and 0.06 dB of the 0.23 dB that the
+compression lost (row 6 against row 4), but it is not used, because it decoded
+far worse on codes of four column blocks.
 
 .. list-table:: gf64, frames a point as given
    :header-rows: 1
@@ -363,9 +361,10 @@ the compression lost (row 6 against row 4).
      - not run, 5.13, 3.70
 
 On gf64 both parts lose. The fixed-point choices without compression (row 3)
-cross FER 1e-2 about 0.15 dB after floating point, and the current recovery
-leaves 0.14 dB more (row 6 against row 3). Rows 1 and 4 come from the
-``make fer`` run of the previous rule, whose per-point figures were not kept,
+cross FER 1e-2 about 0.15 dB after floating point, and the compression with
+the recovery in use 0.20 dB more (row 4 against row 3). The offset rule left
+0.14 dB (row 6 against row 3). Rows 1 and 4 come from a ``make fer`` run
+whose per-point figures were not kept,
 and rows 2 and 3 rest on 1,000 frames a point, so the gf64 split is coarser
 than the gf32 one. Row 5 was not run for gf64.
 
@@ -373,7 +372,7 @@ The compression loses through the value of the symbols outside S_L. A probe
 build of the model that used the exact min-max value outside S_L and the
 recovered values inside it lost 4 of 2,000 frames at 4.25 dB, against 147
 with the recovered values everywhere (fixed point). At 4.5 dB both lost 3.
-This led to the rule of section C2V recovery.
+This led to the offset rule of section C2V recovery.
 
 Fixed-point choices
 -------------------
@@ -387,8 +386,8 @@ decoder alone (``fer --code CODE --ebn0 POINTS --frames 1000 --float 0``), at
 4.25 and 4.5 dB (gf32) and 1.25 and 1.5 dB (gf64) unless a row gives other
 points. Entries are the FER at those points, or the Eb/N0 at FER 1e-2
 interpolated between them. Choices that a row does not name are as specified
-above, with the gf32 input at a scale of 1. Every row except the second sweep of the value outside S_L ran
-with entry L's per-lane value there, the rule before that sweep.
+above, with the gf32 input at a scale of 1. Every row except the second sweep
+of the value outside S_L ran with entry L's per-lane value there.
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +403,7 @@ with entry L's per-lane value there, the rule before that sweep.
        gf64: c = 0 gives 0.139 and 0.004, c = 1 gives 0.521 and 0.023,
        c = 2 gives 0.999 and 0.740, and c = -1 (saturated at 0) gives 0.790
        and 0.105.
-     - Replaced by the second sweep
+     - c = 0
    * - Value outside S_L, second sweep: I_L + c on every lane, lowered to E_L
        at pa_L and pb_L where E_L is smaller, unless the setting says
        otherwise (2,000 frames)
@@ -418,7 +417,8 @@ with entry L's per-lane value there, the rule before that sweep.
        0.1275 and 0.0425, c = 1 gives 0.0465 and 0.0005, c = 2 gives 0.846
        and 0.0655, and c = 0 with min(E_L, I_L + 1) at pa_L and pb_L gives
        0.0365 and 0.0025.
-     - c = 2 (gf32), c = 1 (gf64)
+     - Not used: c = 2 (gf32) and c = 1 (gf64) decoded far worse on codes
+       of four column blocks (section C2V recovery)
    * - E of the entries at pa_i and pb_i capped at I_L + 2 (I_L + 3 with
        c = 1), with E never below I_i
      - gf32, scale 3, c = 0: 0.308 and 0.0625. c = 1: 0.0925 and 0.017.
@@ -450,14 +450,15 @@ with entry L's per-lane value there, the rule before that sweep.
        1.25 dB: 0.145 against 0.157 (1,000 frames).
      - m1, as the paper gives it
 
-The constant c moves every symbol outside S_L at once. At a gf32 input scale
-of 1, and on gf64 in both directions, the error rate rises steeply with it.
+The constant c of the first sweep moves every symbol outside S_L at once. At
+a gf32 input scale of 1, and on gf64 in both directions, the error rate rises
+steeply with it.
 Q' above 63 does not change gf32 decoding in these runs, because the check
 node keeps the minimum over 29 lanes. The gf32 input scale matters for the same reason: the small values that
 the minimum selects need a fine step, and above a scale of 4 the clamp at 31
 costs more than the finer step gains.
 
-.. list-table:: Error rate of the chosen rule (``fer`` of ``make fer``, Imax = 8, tau = M)
+.. list-table:: Error rate of the recovery in use (``make fer``, Imax = 8, tau = M, 20,000 frames a point)
    :header-rows: 1
 
    * - Run
@@ -465,24 +466,19 @@ costs more than the finer step gains.
      - FER 1e-2, floating point
      - Gap
      - Required gap
-   * - ``fer --code codes/r087.json --ebn0 4.25,4.5 --frames 20000 --float 0``,
-       floating point from row 1 of the gf32 table above
-     - 4.32 dB
+   * - ``make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000``
+     - 4.39 dB
      - 4.14 dB
-     - 0.18 dB
+     - 0.25 dB
      - 0.2 dB
-   * - ``fer --code codes/r075.json --ebn0 1.25,1.5 --frames 10000 --float 0``,
-       floating point from ``make fer VARIANT=gf64 EBN0=1.0:0.25:1.5
-       FRAMES=20000`` with the previous rule
-     - 1.37 dB
+   * - ``make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000``
+     - 1.43 dB
      - 1.08 dB
-     - 0.29 dB
+     - 0.35 dB
      - 0.2 dB
 
 The crossings are interpolated on the logarithm of the FER between points.
-With the previous rule ``make fer`` at 20,000 frames a point gave 4.39 dB
-against 4.14 dB (gf32, ``EBN0=3.0:0.25:4.5``) and 1.43 dB against 1.08 dB
-(gf64, ``EBN0=1.0:0.25:1.5``). The floating-point decoder does not depend on
-the rule. gf32 now meets the 0.2 dB target at 20,000 frames a point. gf64 does not, at
-10,000 frames a point, and the gf64 table above splits what remains about
-evenly between the fixed-point arithmetic and the compression.
+Neither build meets the 0.2 dB target. The offset rule reached 4.32 dB on
+gf32 (``fer --code codes/r087.json --ebn0 4.25,4.5 --frames 20000 --float 0``,
+a gap of 0.18 dB) and 1.37 dB on gf64 (10,000 frames a point, 0.29 dB), but
+is not used, for the reason given in section C2V recovery.

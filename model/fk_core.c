@@ -11,20 +11,17 @@ int fk_field_init(fk_field_t *field, int q) {
     field->nb_max = 30;
     field->mb_min = 3;
     field->l = 4;
-    field->rest = 2;
   } else if (q == 64) {
     field->width = 6;
     field->poly = 0x5b;
     field->nb_max = 16;
     field->mb_min = 2;
     field->l = 8;
-    field->rest = 1;
   } else {
     return -1;
   }
   field->q = q;
   field->z = q - 1;
-  field->msg_max = 63;
 
   int value = 1;
   for (int i = 0; i < q - 1; i++) {
@@ -138,9 +135,7 @@ void fk_c2v_core(const fk_field_t *field, const fk_msg_t *msg, int lane, int *r)
   int l = field->l;
   int zstar = msg->zstar[lane];
   int last_hit = (lane == msg->pos_a[l - 1]) || (lane == msg->pos_b[l - 1]);
-  int floor_value = msg->intr[l - 1] + field->rest;
-  if (floor_value > field->msg_max) floor_value = field->msg_max;
-  if (last_hit && floor_value > msg->extr[l - 1]) floor_value = msg->extr[l - 1];
+  int floor_value = last_hit ? msg->extr[l - 1] : msg->intr[l - 1];
 
   for (int a = 0; a < q; a++) r[a] = floor_value;
   r[zstar] = 0;

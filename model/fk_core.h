@@ -11,8 +11,6 @@ typedef struct {
   int nb_max;
   int mb_min;
   int l;
-  int msg_max;
-  int rest;
   int exp[2 * FK_Q_CAP];
   int log[FK_Q_CAP];
   int inv[FK_Q_CAP];

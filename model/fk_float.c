@@ -1,8 +1,6 @@
-#include <limits.h>
 #include <stdlib.h>
 #include <string.h>
 
-#include "fk_chan.h"
 #include "fk_core.h"
 
 #define SCALE 0.75f
@@ -130,15 +128,9 @@ static void short_cn(const fk_field_t *field, int nb, const float (*qs)[FK_Q_CAP
   fk_msg_t msg;
   fk_cn_core(field, nb, (const int(*)[FK_Q_CAP])fixed, zref, &msg);
 
-  /* the recovery offset counts steps of the fixed-point channel input */
-  fk_field_t real = *field;
-  float input_step = field->q == 32 ? 1000.0f / FK_CHAN_GF32_SCALE : 1000.0f / FK_CHAN_GF64_SCALE;
-  real.rest = (int)(field->rest * input_step * SHORT_STEP + 0.5f);
-  real.msg_max = INT_MAX;
-
   /* back to the delta domain of each lane */
   for (int j = 0; j < nb; j++) {
-    fk_c2v_core(&real, &msg, j, r);
+    fk_c2v_core(field, &msg, j, r);
     for (int e = 0; e < q; e++) delta[j][e] = r[e ^ msg.zstar[j]] / SHORT_STEP;
   }
 }

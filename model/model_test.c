@@ -190,47 +190,14 @@ static void recovery_tests(void) {
 
   int r[FK_Q_CAP];
   fk_c2v_core(&f, &msg, 0, r);
-  int ok = r[4] == 0 && r[5] == 6 && r[6] == 12 && r[7] == 8 && r[3] == 10 && r[0] == 12 &&
-           r[31] == 12;
+  int ok = r[4] == 0 && r[5] == 6 && r[6] == 12 && r[7] == 8 && r[3] == 10 && r[0] == 10 &&
+           r[31] == 10;
   fk_c2v_core(&f, &msg, 1, r);
-  ok &= r[0] == 0 && r[1] == 3 && r[2] == 12 && r[3] == 8 && r[7] == 10 && r[4] == 12;
+  ok &= r[0] == 0 && r[1] == 3 && r[2] == 12 && r[3] == 8 && r[7] == 10 && r[4] == 10;
   msg.zstar[3] = 0;
   fk_c2v_core(&f, &msg, 3, r);
-  ok &= r[0] == 0 && r[7] == 47 && r[9] == 12 && r[31] == 12;
-  msg.extr[3] = 11;
-  fk_c2v_core(&f, &msg, 3, r);
-  ok &= r[7] == 11 && r[9] == 11;
-  msg.intr[3] = 62;
-  msg.extr[3] = 63;
-  fk_c2v_core(&f, &msg, 0, r);
-  ok &= r[3] == 62 && r[31] == 63;
-  check(ok, "C2V recovery gf32, I_L + 2 outside the entries on every lane, E_L below it");
-
-  /* gf64: I_L + 1, and E_L where that is smaller on pa_L and pb_L */
-  fk_field_init(&f, 64);
-  memset(&msg, 0, sizeof(msg));
-  for (int i = 0; i < 8; i++) {
-    msg.sym[i] = i + 1;
-    msg.intr[i] = 2 * i;
-    msg.extr[i] = 2 * i + 5;
-    msg.pos_a[i] = i;
-    msg.pos_b[i] = i == 7 ? 5 : i;
-  }
-  msg.zstar[0] = 0;
-  msg.zstar[5] = 0;
-  msg.zstar[7] = 0;
-  fk_c2v_core(&f, &msg, 0, r);
-  ok = r[0] == 0 && r[1] == 5 && r[8] == 14 && r[9] == 15 && r[63] == 15;
-  fk_c2v_core(&f, &msg, 7, r);
-  ok &= r[8] == 19 && r[9] == 15 && r[63] == 15;
-  fk_c2v_core(&f, &msg, 5, r);
-  ok &= r[6] == 15 && r[8] == 19 && r[40] == 15;
-  msg.extr[7] = 14;
-  fk_c2v_core(&f, &msg, 5, r);
-  ok &= r[8] == 14 && r[40] == 14;
-  fk_c2v_core(&f, &msg, 0, r);
-  ok &= r[9] == 15;
-  check(ok, "C2V recovery gf64, I_L + 1 outside the entries, E_L below it on pa_L and pb_L");
+  ok &= r[0] == 0 && r[7] == 47 && r[9] == 47 && r[31] == 47;
+  check(ok, "C2V recovery, E on pa and pb lanes, I elsewhere, entry L's value outside");
 }
 
 static void conv_tests(void) {

@@ -69,15 +69,9 @@ def check_node(q, l, qs, z):
     return theta, entries, zstar
 
 
-REST_OFFSET = {32: 2, 64: 1}
-
-
 def recover(q, entries, zstar, lane):
     _, last_intr, last_extr, last_pa, last_pb = entries[-1]
-    rest = min(63, last_intr + REST_OFFSET[q])
-    if lane in (last_pa, last_pb):
-        rest = min(rest, last_extr)
-    r = [rest] * q
+    r = [last_extr if lane in (last_pa, last_pb) else last_intr] * q
     r[zstar] = 0
     for sym, intr, extr, pa, pb in entries:
         r[sym ^ zstar] = extr if lane in (pa, pb) else intr

@@ -23,25 +23,6 @@ module fk_c2v_recover
     assign entry_sym[entry]   = sym[entry] ^ offset;
   end
 
-  // value outside the entries
-  logic            last_deviates;
-  logic [MSG_W:0]  rest_sum;
-  msg_t            rest_value;
-
-  assign last_deviates = pos_a[L-1] == lane || pos_b[L-1] == lane;
-  assign rest_sum      = {1'b0, intr[L-1]} + (MSG_W+1)'(C2V_REST);
-
-  always_comb begin
-    if (rest_sum > (MSG_W+1)'(MSG_MAX)) begin
-      rest_value = msg_t'(MSG_MAX);
-    end else begin
-      rest_value = msg_t'(rest_sum);
-    end
-    if (last_deviates && rest_value > extr[L-1]) begin
-      rest_value = extr[L-1];
-    end
-  end
-
   // entry symbols are nonzero and distinct, so at most one entry hits a symbol
   for (genvar x = 0; x < Q; x++) begin : g_symbol
     logic [L-1:0] hit;
@@ -64,7 +45,7 @@ module fk_c2v_recover
       end else if (|hit) begin
         c2v[x] = hit_value;
       end else begin
-        c2v[x] = rest_value;
+        c2v[x] = entry_value[L-1];
       end
     end
   end

@@ -13,9 +13,6 @@ package fk_cfg_pkg;
   localparam int unsigned MB_MAX = 4;
   localparam int unsigned L = 4;
 
-  // offset above I_L of the symbols outside the entries
-  localparam int unsigned C2V_REST = 2;
-
   // streams
   localparam int unsigned IN_W = 128;
   localparam int unsigned IN_SYMS_PER_BEAT = 4;

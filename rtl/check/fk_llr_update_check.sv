@@ -13,10 +13,9 @@ module fk_llr_update_check
     input llr_vec_t    [NB_MAX-1:0] llr_new_s8
 );
 
-  // Q' is at most MSG_MAX and a C2V value at most the largest scaled V2C plus the recovery
-  // offset, so a write stays below LLR_MAX.
+  // Q' is at most MSG_MAX and a C2V value at most the largest scaled V2C, so a write stays below LLR_MAX.
   localparam int unsigned SCALED_MAX = (3 * MSG_MAX + 2) >> 2;
-  localparam int unsigned WRITE_MAX = MSG_MAX + SCALED_MAX + C2V_REST;
+  localparam int unsigned WRITE_MAX = MSG_MAX + SCALED_MAX;
 
   logic checking;
   logic cn_valid_s8;
