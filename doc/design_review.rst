@@ -184,7 +184,7 @@ below are what that found.
      - Corrected.
      - None needed.
    * - 16
-     - A write-back is at most 63 + 47 + 2 = 112, so the clamp at 127 in the
+     - A write-back is at most 63 + 47 = 110, so the clamp at 127 in the
        LLR update never acts, and a mutant that removes it is equivalent.
      - Minor
      - The decoding-algorithm chapter gives the bound.
@@ -260,7 +260,8 @@ was not run.
        write-back of the RTL with the model, so the assertion must fail on
        such frames, which ``smoke`` sends on both codes.
      - Serious, as it stops ``make test`` on a correct design
-     - The bound checker's WRITE_MAX adds C2V_REST, and row 16 gives 112.
+     - The offset rule is not used (row 26), so the bound of 110 in row 16
+       and in the checker stands.
      - ``make test``, test ``smoke``: noiseless frames of both codes reach
        the new bound. The failure of the present checker was found from the
        model's write-backs and the checker's text, not from a run of the
@@ -279,9 +280,9 @@ was not run.
        would be 0.18 and 0.29 dB, so the gf32 statement that the target is
        missed may no longer hold.
      - Minor
-     - Not fixed. The four ``make fer`` runs of the table must be made
-       again, floating-point column included, and the README's figures and
-       known issue written from them.
+     - The offset rule is not used (row 26), so the table and the README
+       give the figures of the recovery in use again, measured by the
+       ``make fer`` runs they name.
      - The ``make fer`` runs of that table. Only their fixed-point column
        was rerun here (``fer`` with ``--float 0``), and the 20,000-frame
        runs were not.
@@ -297,10 +298,10 @@ was not run.
        0.0005 against 0.1275 and 0.0425 for c = 0, and c = 1 is the chosen
        value.
      - Minor
-     - Not fixed. Rows 2 and 4 must be run again with the current rule, or
-       marked as not reproducible from the tree. Row 5 and the gf64 rows
-       must be given or removed, and the sentence limited to the first
-       sweep.
+     - Rows 2 and 4 are the recovery in use again, so their settings
+       reproduce them. Row 6 is marked as a rule that is not in the tree.
+       Row 5 and the gf64 rows are given with their frame counts, and the
+       sentence is limited to the first sweep.
      - None needed.
    * - 24
      - No fault was found in the recovery rule of the model
@@ -349,3 +350,17 @@ was not run.
      - None
      - Worked by reading. ``make test`` (tests ``stall``, ``dr1``, ``dr4``,
        ``ties``) reaches these cases but was not run in this review.
+   * - 26
+     - The offset rule, chosen on the full codes, decodes far worse on codes
+       of four column blocks. With ``dv/tests/cases/gf64/small.json`` at
+       2.0 dB (200 frames, Imax = 15, tau = M, seed 3) the fixed-point FER
+       was 0.535 against 0.065 with entry L's per-lane value, and no frame
+       converged, and with ``dv/tests/cases/gf32/small.json`` at 3.5 dB
+       0.60 against 0.245. The test ``dr4`` on gf64 found no converged frame
+       at tau = M and failed.
+     - Serious
+     - The rule is not used. The recovery is entry L's per-lane value again,
+       in the chapter, the model and the RTL. An offset chosen by the
+       code's degree has not been tried.
+     - ``make test VARIANT=gf64``, test ``dr4``, which failed with the rule
+       in a CI run, and the ``fer`` runs named here.
