@@ -268,7 +268,8 @@ Each code slot s (0 or 1) occupies 8 KiB from base B = 0x2000 + s x 0x2000.
 
 SHIFT and MULT are not reset. An entry that was never written holds an unknown
 value of its field's width, so a shift can be Z or more and a multiplier can
-be 0. A frame decoded from a slot with such entries still runs its layers and
+be 0. A shift of Z or more is taken modulo Z. A frame decoded from a slot with
+such entries still runs its layers and
 completes in order, with its status beat at the latency of the formula and the
 beat count of its GEOM. Its decisions and CONVERGED are undefined, and ITERS
 and LAYER give the layers it ran. No other frame or slot is affected.

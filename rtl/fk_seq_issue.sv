@@ -61,6 +61,7 @@ module fk_seq_issue
   logic [NB_W-1:0] frame_nb;
   logic [MB_W-1:0] frame_mb;
   addr_t [MB_MAX-1:0][NB_MAX-1:0] frame_shift;
+  addr_t [MB_MAX-1:0][NB_MAX-1:0] frame_start_addr;
 
   // candidate layer, the next one to issue
   logic cand_valid;
@@ -245,11 +246,20 @@ module fk_seq_issue
     end
   end
 
+  // A shift that was never written can hold Z or more. It is reduced modulo Z here, so the
+  // lane address stays inside the circulant whatever the table holds.
+  for (genvar b = 0; b < MB_MAX; b++) begin : g_start_brow
+    for (genvar j = 0; j < NB_MAX; j++) begin : g_start_lane
+      assign frame_start_addr[b][j] = frame_shift[b][j] >= addr_t'(Z) ?
+          frame_shift[b][j] - addr_t'(Z) : frame_shift[b][j];
+    end
+  end
+
   // lane address (row + s[b][j]) mod Z, stepped by one within a block row
   for (genvar j = 0; j < NB_MAX; j++) begin : g_next_lane
     always_comb begin
       if (row_wrap) begin
-        next_lane_addr[j] = frame_shift[next_brow][j];
+        next_lane_addr[j] = frame_start_addr[next_brow][j];
       end else if (cand_lane_addr[j] == addr_t'(Z - 1)) begin
         next_lane_addr[j] = '0;
       end else begin
@@ -280,7 +290,7 @@ module fk_seq_issue
       for (int j = 0; j < NB_MAX; j++) begin
         cand_lane_en[j] <= NB_W'(j) < frame_nb;
       end
-      cand_lane_addr <= frame_shift[0];
+      cand_lane_addr <= frame_start_addr[0];
     end else if (issue) begin
       cand_layer <= cand_layer + 1'b1;
       cand_iter <= next_iter;
