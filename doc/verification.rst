@@ -167,18 +167,13 @@ specification was corrected to the design, and the test checks the corrected
 figure. The test ``reset`` waits up to eight cycles for its first access and
 had not seen the difference.
 
-The test ``unwritten`` is a listed known issue on gf32. With SEED = 11, and
-with each SEED from 1 to 8, at least one shift that was never written read
-back as Z or more, and the sequencer checker's lane address property
-(``a_lane_addr`` in ``rtl/check/fk_seq_check.sv``), which expects the lane
-address (r + s) mod Z, failed once a frame from that slot ran, which stopped
-the run. In a copy of the test that switched the assertions off with
-``$assertoff`` (which the simulator may apply to every checker), SEED = 1, 2,
-4, 5, 8 and 11 passed every check of the test, so those frames completed by
-the latency formula with the shifts taken modulo Z. On gf64 with SEED = 11 no
-shift that was never written read back as Z or more, and the test passes
-there, so the gf64 list does not mark it. Other seeds have not been run on
-gf64.
+The test ``unwritten`` found that a shift that was never written and read
+back as Z or more gave lane addresses outside the circulant on gf32, which the
+sequencer checker's lane address property (``a_lane_addr`` in
+``rtl/check/fk_seq_check.sv``) caught. The sequencer now reduces such a shift
+modulo Z when a frame takes it, as the interface specification says, and the
+test passes on both builds. On gf64 with SEED = 11 no shift that was never
+written read back as Z or more, so the case is reached on gf32 only.
 
 With SEED = 3 or 6, gf32 ``smoke`` fails in the first clock cycle, where
 ``m_axis_tvalid`` (SEED = 3 and 6) and ``s_axis_tready`` and ``pready``
