@@ -288,10 +288,8 @@ A point passes on its hits over both builds. The entries ``c_entry3_c6`` to
 SEED = 11 shows every point hit on each build it exists in, with these
 exceptions:
 
-* ``c_stall_2`` is hit on neither build, ``c_stall_4`` is missed on gf32,
-  and ``c_stall_3`` and ``c_stall_5`` on gf64. The stall at a boundary
-  follows from the code's shifts, and no code of the test cases gives a
-  two-cycle stall. This is a known gap.
+* Every stall point, the two-cycle stall ``c_stall_2`` included, is hit on
+  both builds, since the mid-size codes were added to the test cases.
 * ``c_read_frames_conv_counting`` and ``c_read_frames_err_counting`` are hit
   once on each build, by the test ``countread``.
 
