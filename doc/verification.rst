@@ -288,8 +288,11 @@ A point passes on its hits over both builds. The entries ``c_entry3_c6`` to
 SEED = 11 shows every point hit on each build it exists in, with these
 exceptions:
 
-* Every stall point, the two-cycle stall ``c_stall_2`` included, is hit on
-  both builds, since the mid-size codes were added to the test cases.
+* Every stall point is hit on both builds. The two-cycle stall
+  ``c_stall_2`` is hit on gf64 by the mid-size codes of the test
+  ``midsize``, and on gf32 only by the test ``unwritten``, whose unwritten
+  shifts come from the random start state, so the gf32 hit depends on the
+  seed.
 * ``c_read_frames_conv_counting`` and ``c_read_frames_err_counting`` are hit
   once on each build, by the test ``countread``.
 
