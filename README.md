@@ -206,23 +206,25 @@ into the gf64 lane's S1, and the first-touch read of the gf32 input slots
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
-without fill and decap cells. The gf64 VN lane was laid out on the current
-RTL. The other layouts were made on the release 1.0 RTL, before the VN lane
-and update rebuild.
+without fill and decap cells. The gf32 top and the gf64 VN lane were laid
+out on the current RTL. The gf64 input buffer and CN unit were laid out on
+the release 1.0 RTL, and neither has changed since.
 
 | Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | gf64 VN lane `fk_vn_lane` | gf64 CN unit `fk_cn_unit`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- | --- | --- |
-| Cells (registers), SRAM macros | 350 k (50 k), 4 x 2P 256x32 | 51 k (2.8 k), 48 x 1P 64x64 | 29 k (1.7 k), none | 64 k (3.5 k), none | |
-| Cell area, of which macros; die | 5.47 mm², 0.39 mm²; 3.08 x 3.08 mm | 3.00 mm², 2.42 mm²; 3.06 x 3.06 mm | 0.33 mm²; 0.78 x 0.78 mm | 0.76 mm²; 1.19 x 1.19 mm | |
+| Cells (registers), SRAM macros | 342 k (51 k), 4 x 2P 256x32 | 51 k (2.8 k), 48 x 1P 64x64 | 29 k (1.7 k), none | 64 k (3.5 k), none | |
+| Cell area, of which macros; die | 5.46 mm², 0.39 mm²; 3.11 x 3.11 mm | 3.00 mm², 2.42 mm²; 3.06 x 3.06 mm | 0.33 mm²; 0.78 x 0.78 mm | 0.76 mm²; 1.19 x 1.19 mm | |
 | Unrouted nets, router violations | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.11 / +3.38 ns | +0.86 / +2.96 ns | +1.88 / +5.08 ns | +2.20 / +3.44 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.21 / +0.10 ns | +0.37 / +0.19 ns | +0.38 / +0.16 ns | +0.32 / +0.16 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +4.30 / +0.98, +7.92 / +0.40 ns | +1.98 / +1.07, +5.24 / +0.64 ns | +7.45 / +0.31, +7.38 / +0.40 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
+| Worst setup slack, slow / fast | +1.64 / +3.36 ns | +0.86 / +2.96 ns | +1.88 / +5.08 ns | +2.20 / +3.44 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.23 / +0.10 ns | +0.37 / +0.19 ns | +0.38 / +0.16 ns | +0.32 / +0.16 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +2.68 / +3.75, +7.25 / +1.55 ns | +1.98 / +1.07, +5.24 / +0.64 ns | +7.45 / +0.31, +7.38 / +0.40 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
 | Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, 4 macros at their pins | proved, 15,160 compare points, 48 macros at their pins | proved, 774 compare points | proved, 234 compare points | proved |
 | Flow run time, largest step's memory | 12 minutes, 3.0 GB | 7 minutes, 1.5 GB | 2 minutes, 0.5 GB | 4 minutes, 0.7 GB | |
 
-The whole of `make pnr PNR_CORES=3`, with the two gf64 units and the full
-gf64 synthesis already built, took 56 minutes, with a peak of 6.5 GB.
+The whole of `make pnr PNR_CORES=3` on the release 1.0 RTL, with the two
+gf64 units and the full gf64 synthesis already built, took 56 minutes, with a
+peak of 6.5 GB. The two layouts on the current RTL were run alone with the
+same settings.
 
 | Figure (`make gls`, SEED = 11, release 1.0 RTL) | gf32, full netlist (2.08 M cells) | gf64, full netlist (3.04 M cells) | Target |
 | --- | --- | --- | --- |
@@ -295,9 +297,9 @@ Decoder:
   top, and the gf64 input buffer, VN lane and CN unit one by one. The full
   builds are not laid out, and the reduced gf64 CN unit has 4 inputs where
   the full one has 16 (a layout of the 16-input unit met once outside
-  `make pnr`, at 40 % utilization). Apart from the gf64 VN lane, the
-  layouts and the gate-level runs were made on the release 1.0 RTL, before
-  the VN lane and update rebuild, and were not repeated. The layout checks are the router's own. The PDK's DRC
+  `make pnr`, at 40 % utilization). The gate-level runs were made on the
+  release 1.0 RTL, before the VN lane and update rebuild, and were not
+  repeated. The layout checks are the router's own. The PDK's DRC
   and LVS decks have not been run on the GDS.
 - The gf64 input buffer met setup only once repair was told to aim 0.3 ns
   past the clock (`SETUP_SLACK_MARGIN` in `syn/config.mk`). Before that it
