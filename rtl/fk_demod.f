@@ -1,6 +1,7 @@
 rtl/fk_dm_pkg.sv
 rtl/wrap/fk_reset_sync.sv
 rtl/wrap/fk_ram_1r1w.sv
+rtl/fk_event_counter.sv
 rtl/fk_dm_regs.sv
 rtl/fk_dm_ctrl.sv
 rtl/fk_dm_front.sv

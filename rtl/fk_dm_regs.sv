@@ -27,7 +27,6 @@ module fk_dm_regs
     output logic          [   THRESH_W-1:0] regs_ctrl_thresh
 );
 
-  localparam int unsigned HALF_W = COUNT_W / 2;
   localparam logic [APB_DATA_W-1:0] GAIN_FIELDS = 32'h1F0F_1F0F;
 
   // counter index, as ctrl_regs_count
@@ -63,7 +62,6 @@ module fk_dm_regs
   } reg_sel_e;
 
   typedef logic [COUNT_W-1:0] count_t;
-  typedef logic [HALF_W-1:0] half_t;
 
   // request decode
   logic [APB_ADDR_W-1:0] byte_addr;
@@ -105,13 +103,7 @@ module fk_dm_regs
   logic [GAIN_W-1:0] gain_q;
 
   // counters
-  logic [3:0] count_step;
-  count_t [3:0] count_base;
-  count_t [3:0] count_plus;
   count_t [3:0] count_value;
-  logic [3:0] base_low_full;
-  logic [3:0] plus_low_full;
-  logic [3:0] value_low_full;
 
   assign byte_addr = {word_addr, 2'b00};
 
@@ -322,34 +314,15 @@ module fk_dm_regs
   end
 
   // counters
-  // An event only sets count_step. The counter takes the step one cycle later
-  // from count_plus, which holds the value + 1, and the low half's carry is
-  // registered, so no 32-bit carry chain follows an event.
   for (genvar k = 0; k < 4; k++) begin : g_count
-    half_t value_high;
-    half_t value_low;
-
-    assign count_value[k] = count_step[k] ? count_plus[k] : count_base[k];
-    assign value_low_full[k] = count_step[k] ? plus_low_full[k] : base_low_full[k];
-    assign {value_high, value_low} = count_value[k];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        count_step[k]    <= 1'b0;
-        count_base[k]    <= '0;
-        count_plus[k]    <= count_t'(1);
-        base_low_full[k] <= 1'b0;
-        plus_low_full[k] <= 1'b0;
-      end else begin
-        count_step[k]    <= ctrl_regs_count[k];
-        count_base[k]    <= count_value[k];
-        base_low_full[k] <= value_low_full[k];
-        count_plus[k]    <= {
-          value_low_full[k] ? value_high + 1'b1 : value_high, value_low + 1'b1
-        };
-        plus_low_full[k] <= value_low == {{(HALF_W - 1) {1'b1}}, 1'b0};
-      end
-    end
+    fk_event_counter #(
+        .WIDTH(COUNT_W)
+    ) u_counter (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .count_event(ctrl_regs_count[k]),
+        .count_value(count_value[k])
+    );
   end
 
 endmodule

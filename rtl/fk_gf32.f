@@ -4,6 +4,7 @@ rtl/wrap/fk_reset_sync.sv
 rtl/wrap/fk_ram_1r1w.sv
 rtl/wrap/fk_ram_1p.sv
 rtl/fk_desc_pipe.sv
+rtl/fk_event_counter.sv
 rtl/fk_seq_regs.sv
 rtl/fk_seq_issue.sv
 rtl/fk_seq.sv

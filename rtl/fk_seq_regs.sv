@@ -60,7 +60,6 @@ module fk_seq_regs
   };
 
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned HALF_W = COUNT_W / 2;
   localparam int unsigned BUSY_W = 3;
 
   // counter index
@@ -87,7 +86,6 @@ module fk_seq_regs
   } reg_sel_e;
 
   typedef logic [COUNT_W-1:0] count_t;
-  typedef logic [HALF_W-1:0] half_t;
   typedef logic [BUSY_W-1:0] busy_t;
   typedef sym_t [N_MAX-1:0] mult_flat_t;
   typedef sym_t [2**MULT_INDEX_W-1:0] mult_window_t;
@@ -143,13 +141,7 @@ module fk_seq_regs
   logic [1:0] error_clear;
   logic [1:0] error_set;
   logic [3:0] count_event;
-  logic [3:0] count_step;
-  count_t [3:0] count_base;
-  count_t [3:0] count_plus;
   count_t [3:0] count_value;
-  logic [3:0] base_low_full;
-  logic [3:0] plus_low_full;
-  logic [3:0] value_low_full;
   count_t frames_in;
   count_t frames_out;
   count_t frames_conv;
@@ -332,41 +324,23 @@ module fk_seq_regs
   end
 
   // frame counters
-  // The stream handshakes only set count_step. A counter takes the step one
-  // cycle later from count_plus, which holds the value + 1, so that no carry
-  // chain hangs on a port. The value read over APB still changes in the cycle
-  // after the event.
+  // The stream handshakes only set a counter's step, so no carry chain hangs
+  // on a port. The value read over APB still changes in the cycle after the
+  // event.
   assign count_event[COUNT_IN] = frame_start;
   assign count_event[COUNT_OUT] = term_seq_done.valid;
   assign count_event[COUNT_CONV] = term_seq_done.valid && term_seq_done.converged;
   assign count_event[COUNT_ERR] = term_seq_done.valid && term_seq_done.error;
 
   for (genvar k = 0; k < 4; k++) begin : g_count
-    half_t value_high;
-    half_t value_low;
-
-    assign count_value[k] = count_step[k] ? count_plus[k] : count_base[k];
-    assign value_low_full[k] = count_step[k] ? plus_low_full[k] : base_low_full[k];
-    assign {value_high, value_low} = count_value[k];
-
-    // the low half's carry out is kept in a register, to avoid a 32-bit chain
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        count_step[k]    <= 1'b0;
-        count_base[k]    <= '0;
-        count_plus[k]    <= count_t'(1);
-        base_low_full[k] <= 1'b0;
-        plus_low_full[k] <= 1'b0;
-      end else begin
-        count_step[k]    <= count_event[k];
-        count_base[k]    <= count_value[k];
-        base_low_full[k] <= value_low_full[k];
-        count_plus[k]    <= {
-          value_low_full[k] ? value_high + 1'b1 : value_high, value_low + 1'b1
-        };
-        plus_low_full[k] <= value_low == {{(HALF_W - 1) {1'b1}}, 1'b0};
-      end
-    end
+    fk_event_counter #(
+        .WIDTH(COUNT_W)
+    ) u_counter (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .count_event(count_event[k]),
+        .count_value(count_value[k])
+    );
   end
 
   assign frames_in   = count_value[COUNT_IN];

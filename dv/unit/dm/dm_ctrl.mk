@@ -9,7 +9,7 @@ DM_CTRL_VERILATOR ?= verilator
 DM_CTRL_SLANG ?= slang
 DM_CTRL_JOBS ?= 2
 
-DM_CTRL_RTL := $(addprefix $(DM_CTRL_ROOT)/rtl/,fk_dm_pkg.sv fk_dm_regs.sv fk_dm_ctrl.sv)
+DM_CTRL_RTL := $(addprefix $(DM_CTRL_ROOT)/rtl/,fk_dm_pkg.sv fk_event_counter.sv fk_dm_regs.sv fk_dm_ctrl.sv)
 DM_CTRL_CHECK := $(DM_CTRL_ROOT)/rtl/check/fk_dm_ctrl_check.sv
 DM_CTRL_TB := $(DM_CTRL_ROOT)/dv/unit/dm/fk_dm_ctrl_tb.sv
 DM_CTRL_VLT := $(DM_CTRL_ROOT)/lint/verilator.vlt
