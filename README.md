@@ -207,7 +207,8 @@ into the gf64 lane's S1, and the first-touch read of the gf32 input slots
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
 without fill and decap cells. The gf32 top and the gf64 VN lane were laid
-out on the current RTL. The gf64 input buffer and CN unit were laid out on
+out on the current RTL, except that the event counters have since moved, as
+they were, into a module of their own. The gf64 input buffer and CN unit were laid out on
 the release 1.0 RTL, and neither has changed since.
 
 | Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | gf64 VN lane `fk_vn_lane` | gf64 CN unit `fk_cn_unit`, NB_MAX = 4 | Target |
@@ -285,7 +286,7 @@ Decoder:
   do not touch it: with the margin held back, gf64 kept +0.18 ns on it, then
   -0.28 ns in a run of an intermediate state of the VN lane rebuild, and
   +0.08 ns on the rebuilt RTL. The sequencer's reduction of a shift modulo Z
-  was not synthesized.
+  and the shared event counter module were not synthesized.
 - Before the tool's repair the netlists miss by 2.21 ns (gf32, the VN lane's
   S2) and 1.48 ns (gf64, the VN lane's S3). These are logic paths, not pure
   fan-out nets.
