@@ -394,7 +394,7 @@ module fk_out_stream
     end
   end
 
-  assign m_axis_tvalid = out_valid;
+  assign m_axis_tvalid = out_valid && ports_open;
   assign m_axis_tdata = out_data;
   assign m_axis_tuser[0] = out_last;
   assign m_axis_tlast = out_last;

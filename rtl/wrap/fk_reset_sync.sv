@@ -30,6 +30,8 @@ module fk_reset_sync (
     end
   end
 
-  assign ports_open = ports_open_q;
+  // A reset that starts with the synchronizer's last stage already low gives
+  // the gate no falling edge, so the gate is qualified by that level too.
+  assign ports_open = ports_open_q && rst_sync_n;
 
 endmodule
