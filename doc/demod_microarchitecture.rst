@@ -100,14 +100,16 @@ symbol's processing starts.
    * - 6, 7
      - Correlator adder tree, c_k registered at the end of 7. Phase memory and
        ring read in 7.
-     - Farrow coefficients, first Horner step.
+     - Farrow coefficients with the first Horner product in 6, first
+       Horner sum and second product in 7.
    * - 8
      - c_k rounded to cq_k. Energy sum E_k updated.
-     - Horner steps.
+     - Second Horner sum and third product.
    * - 9, 10
      - Products d_k and the leaving product, rounded. Ring written with
        cq_k and ``|y_k|^2`` at the end of 9.
-     - Rounding. Chip strobe valid in 10 (``timing_carrier_chip_s10``).
+     - Scaling by one third, rounding. Chip strobe valid in 10
+       (``timing_carrier_chip_s10``).
        Carrier phase to table address.
    * - 11
      - Repetition sum S_k.

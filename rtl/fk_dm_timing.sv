@@ -86,6 +86,7 @@ module fk_dm_timing
   filt_iq_t [WINDOW-2:0] history_q;
 
   logic strobe_s5;
+  logic advance_s5;
   logic last_chip_s5;
   tau_t tau_next;
   logic signed [LOOP_W:0] rate_sum;
@@ -101,7 +102,6 @@ module fk_dm_timing
   logic [MU_W-1:0] mu_s6;
   logic [MU_W-1:0] mu_s7;
   logic [MU_W-1:0] mu_s8;
-  logic [MU_W-1:0] mu_s9;
   filt_iq_t [WINDOW-1:0] window_s6;
   sample_index_t sample_s6;
   sample_index_t sample_s7;
@@ -129,8 +129,9 @@ module fk_dm_timing
   assign restart = ctrl_all_restart;
 
   // strobe decision, both four-sample windows complete
-  assign strobe_s5 = running_q && front_all_sample_s5.valid && !restart
+  assign advance_s5 = running_q && front_all_sample_s5.valid
       && (front_all_sample_s5.index == tau_q[TAU_W-1:NCO_FRAC_W] + sample_index_t'(LOOK_AHEAD));
+  assign strobe_s5 = advance_s5 && !restart;
   assign last_chip_s5 = chip_q == chip_index_t'(CHIPS - 1);
 
   // loop updates of a repetition, applied after chip 63 of the next one
@@ -197,7 +198,10 @@ module fk_dm_timing
           {ctrl_timing_start.quarter, (NCO_FRAC_W - 2)'(0)}
       ));
       rate_q <= '0;
-    end else if (strobe_s5) begin
+    end else if (advance_s5) begin
+      // A restart stops the NCO, and the start that runs it again loads tau
+      // and the rate, so the restart is left out of this enable to keep the
+      // APB write out of the NCO's path.
       tau_q <= tau_next;
       if (last_chip_s5 && update_valid_q) begin
         if (rate_sum > RATE_MAX) begin
@@ -263,7 +267,6 @@ module fk_dm_timing
       rate_s8 <= rate_s7;
     end
     if (valid_s8) begin
-      mu_s9 <= mu_s8;
       sample_s9 <= sample_s8;
       chip_s9 <= chip_s8;
       tau_s9 <= tau_s8;
@@ -287,11 +290,17 @@ module fk_dm_timing
     filt_t b_s6;
     filt_t c_s6;
     filt_t d_s6;
-    farrow_coeffs_t coeffs_s7;
-    logic signed [T1_W-1:0] t1_s8;
+    farrow_coeffs_t coeffs_s6;
+    logic signed [D_W-1:0] d1_s7;
+    logic signed [D_W-1:0] d2_s7;
+    filt_t b_s7;
+    logic signed [T1_W-1:0] t1_part_s7;
+    logic signed [T1_W-1:0] t1_s7;
+    logic signed [T2_W-1:0] t2_part_s8;
     logic signed [D_W-1:0] d1_s8;
     filt_t b_s8;
-    logic signed [T2_W-1:0] t2_s9;
+    logic signed [T2_W-1:0] t2_s8;
+    logic signed [T3_W-1:0] t3_s9;
     filt_t b_s9;
     logic signed [T2_W+MU_W:0] t1_product;
     logic signed [T2_W+MU_W:0] t2_product;
@@ -303,27 +312,35 @@ module fk_dm_timing
     assign c_s6 = QUAD ? window_s6[OFFSET+2].q : window_s6[OFFSET+2].i;
     assign d_s6 = QUAD ? window_s6[OFFSET+3].q : window_s6[OFFSET+3].i;
 
-    assign t1_product = (T2_W + MU_W + 1)'(4 * (T2_W + MU_W + 1)'(coeffs_s7.d3)) * $signed(
-        {1'b0, mu_s7}
+    // Each product is taken a stage early, beside the sum that feeds it, so
+    // that the last stage holds only the scaling by one third.
+    assign coeffs_s6 = farrow_coeffs(a_s6, b_s6, c_s6, d_s6);
+    assign t1_product = (T2_W + MU_W + 1)'(4 * (T2_W + MU_W + 1)'(coeffs_s6.d3)) * $signed(
+        {1'b0, mu_s6}
     );
-    assign t2_product = (T2_W + MU_W + 1)'(t1_s8) * $signed({1'b0, mu_s8});
-    assign t3_product = (T3_W + MU_W + 1)'(t2_s9) * $signed({1'b0, mu_s9});
+    assign t1_s7 = t1_part_s7 + 4 * T1_W'(d2_s7);
+    assign t2_product = (T2_W + MU_W + 1)'(t1_s7) * $signed({1'b0, mu_s7});
+    assign t2_s8 = t2_part_s8 + 4 * T2_W'(d1_s8);
+    assign t3_product = (T3_W + MU_W + 1)'(t2_s8) * $signed({1'b0, mu_s8});
 
     always_ff @(posedge clk) begin
       if (valid_s6) begin
-        coeffs_s7 <= farrow_coeffs(a_s6, b_s6, c_s6, d_s6);
+        d1_s7 <= coeffs_s6.d1;
+        d2_s7 <= coeffs_s6.d2;
+        b_s7 <= coeffs_s6.b;
+        t1_part_s7 <= T1_W'(t1_product >>> MU_W);
       end
       if (valid_s7) begin
-        t1_s8 <= T1_W'(t1_product >>> MU_W) + 4 * T1_W'(coeffs_s7.d2);
-        d1_s8 <= coeffs_s7.d1;
-        b_s8  <= coeffs_s7.b;
+        t2_part_s8 <= T2_W'(t2_product >>> MU_W);
+        d1_s8 <= d1_s7;
+        b_s8 <= b_s7;
       end
       if (valid_s8) begin
-        t2_s9 <= T2_W'(t2_product >>> MU_W) + 4 * T2_W'(d1_s8);
+        t3_s9 <= T3_W'(t3_product >>> MU_W);
         b_s9  <= b_s8;
       end
       if (valid_s9) begin
-        out_s10 <= farrow_out(b_s9, T3_W'(t3_product >>> MU_W));
+        out_s10 <= farrow_out(b_s9, t3_s9);
       end
     end
   end
