@@ -232,8 +232,8 @@ The timing error sum is formed from the half-chip hold buffer and the winner's
 row. It is the sum over chips k = 0 to 62 of (w_k - w_(k + 1)) times half-chip
 sample k, where w_k is the row's Hadamard entry times the despreading sign.
 The Hadamard entry is -1 where the bitwise AND of row and chip index has odd
-parity. Eight chips a cycle are
-summed in c15 to c22.
+parity. The signs and half-chip samples of nine chips a cycle are registered
+in c15 to c21 and summed a cycle later, in c16 to c22.
 
 Symbol schedule
 ---------------
@@ -270,7 +270,11 @@ Symbol schedule
    * - c15
      - Winner and its c(a) registered.
      - decide
-   * - c15 to c22
+   * - c15 to c21
+     - Signs and half-chip samples of the timing error sum, nine chips a
+       cycle.
+     - corr
+   * - c16 to c22
      - Timing error sum over the half-chip samples.
      - corr
    * - c15 to c32

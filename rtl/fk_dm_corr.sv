@@ -13,9 +13,9 @@ module fk_dm_corr
 
   localparam int unsigned CYCLE_W = 7;
   localparam int unsigned STAGES = ROW_W;
-  localparam int unsigned SUM_CHIPS = ROWS_PER_CYCLE;
-  localparam int unsigned SUM_FIRST = WINNER_CYCLE;
-  localparam int unsigned SUM_LAST = SUM_FIRST + CHIPS / SUM_CHIPS - 1;
+  localparam int unsigned SUM_CHIPS = 9;
+  localparam int unsigned SUM_FIRST = WINNER_CYCLE + 1;
+  localparam int unsigned SUM_LAST = SUM_FIRST + (CHIPS - 1) / SUM_CHIPS - 1;
   localparam int unsigned COVER_FIRST = SUM_LAST + 1;
   localparam int unsigned COVER_LAST = COVER_FIRST + CHIPS - 1;
   localparam logic [COVER_LEN-1:0] COVER_SEED = '1;
@@ -55,6 +55,12 @@ module fk_dm_corr
   row_t timing_row_q;
   row_t timing_row;
   logic [2:0] timing_group;
+  logic terms_load;
+  logic sum_first_q;
+  logic sum_more_q;
+  chip_iq_t [SUM_CHIPS-1:0] term_half_q;
+  logic [SUM_CHIPS-1:0] term_on_q;
+  logic [SUM_CHIPS-1:0] term_negative_q;
   timing_sum_iq_t timing_step;
   timing_sum_iq_t timing_sum_q;
   logic timing_valid_q;
@@ -147,45 +153,69 @@ module fk_dm_corr
   assign corr_all_symbol_c7.info = info_q;
   assign corr_all_rows_c7 = transform_q;
 
-  // timing error sum, eight chips a cycle in c15 to c22
+  // timing error sum, nine chips a cycle in c16 to c22
   always_ff @(posedge clk) begin
     if (decide_corr_winner_c15.valid) begin
       timing_row_q <= decide_corr_winner_c15.row;
     end
   end
 
-  assign timing_row = (cycle_q == cycle_t'(SUM_FIRST)) ? decide_corr_winner_c15.row : timing_row_q;
-  assign timing_group = 3'(cycle_q - cycle_t'(SUM_FIRST));
+  assign timing_row = (cycle_q == cycle_t'(WINNER_CYCLE)) ? decide_corr_winner_c15.row : timing_row_q;
+  assign timing_group = 3'(cycle_q - cycle_t'(WINNER_CYCLE));
+  assign terms_load = cycle_q >= cycle_t'(WINNER_CYCLE) && cycle_q < cycle_t'(SUM_LAST);
 
+  // The signs and chips of each step are registered a cycle ahead, in c15 to
+  // c21, so that the Hadamard signs and the 64-to-1 selects stay out of the
+  // accumulator's cycle. Seven steps of nine chips cover chips 0 to 62.
   // (w_k - w_(k+1)) is 0 or +/-2, and chip 63 has no successor
+  always_ff @(posedge clk) begin
+    if (terms_load) begin
+      for (int j = 0; j < SUM_CHIPS; j++) begin
+        logic [CHIP_INDEX_W-1:0] chip;
+        logic [CHIP_INDEX_W-1:0] chip_next;
+        logic negative_here;
+        logic negative_next;
+        chip = CHIP_INDEX_W'(SUM_CHIPS * 32'(timing_group) + j);
+        chip_next = chip + 1'b1;
+        negative_here = hadamard_negative(timing_row, chip) ^ despread_negative_q[chip];
+        negative_next = hadamard_negative(timing_row, chip_next) ^ despread_negative_q[chip_next];
+        term_on_q[j] <= negative_here != negative_next;
+        term_negative_q[j] <= negative_here;
+        term_half_q[j] <= half_hold[chip];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_first_q <= 1'b0;
+      sum_more_q  <= 1'b0;
+    end else begin
+      sum_first_q <= !start_c0 && cycle_q == cycle_t'(SUM_FIRST - 1);
+      sum_more_q  <= !start_c0 && cycle_q >= cycle_t'(SUM_FIRST) && cycle_q < cycle_t'(SUM_LAST);
+    end
+  end
+
   always_comb begin
     timing_step.i = '0;
     timing_step.q = '0;
     for (int j = 0; j < SUM_CHIPS; j++) begin
-      logic [CHIP_INDEX_W-1:0] chip;
-      logic [CHIP_INDEX_W-1:0] chip_next;
-      logic negative_here;
-      logic negative_next;
-      chip = {timing_group, 3'(j)};
-      chip_next = chip + 1'b1;
-      negative_here = hadamard_negative(timing_row, chip) ^ despread_negative_q[chip];
-      negative_next = hadamard_negative(timing_row, chip_next) ^ despread_negative_q[chip_next];
-      if (chip != '1 && negative_here != negative_next) begin
-        if (negative_here) begin
-          timing_step.i = timing_step.i - 2 * TIMING_SUM_W'(half_hold[chip].i);
-          timing_step.q = timing_step.q - 2 * TIMING_SUM_W'(half_hold[chip].q);
+      if (term_on_q[j]) begin
+        if (term_negative_q[j]) begin
+          timing_step.i = timing_step.i - 2 * TIMING_SUM_W'(term_half_q[j].i);
+          timing_step.q = timing_step.q - 2 * TIMING_SUM_W'(term_half_q[j].q);
         end else begin
-          timing_step.i = timing_step.i + 2 * TIMING_SUM_W'(half_hold[chip].i);
-          timing_step.q = timing_step.q + 2 * TIMING_SUM_W'(half_hold[chip].q);
+          timing_step.i = timing_step.i + 2 * TIMING_SUM_W'(term_half_q[j].i);
+          timing_step.q = timing_step.q + 2 * TIMING_SUM_W'(term_half_q[j].q);
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cycle_q == cycle_t'(SUM_FIRST)) begin
+    if (sum_first_q) begin
       timing_sum_q <= timing_step;
-    end else if (cycle_q > cycle_t'(SUM_FIRST) && cycle_q <= cycle_t'(SUM_LAST)) begin
+    end else if (sum_more_q) begin
       timing_sum_q.i <= timing_sum_q.i + timing_step.i;
       timing_sum_q.q <= timing_sum_q.q + timing_step.q;
     end
