@@ -21,6 +21,7 @@ module fk_dm_divider #(
   logic [DIVISOR_W-1:0] remainder_q;
   logic [DIVISOR_W:0] remainder_shifted;
   logic [4:0] bits_left_q;
+  logic [4:0] dividend_bit;
   logic running_q;
   logic [DIVIDEND_W-1:0] dividend_high;
   logic saturate;
@@ -29,7 +30,9 @@ module fk_dm_divider #(
   assign dividend_high = dividend >> quotient_bits;
   assign saturate = dividend_high >= DIVIDEND_W'(divisor);
 
-  assign remainder_shifted = {remainder_q, dividend_q[INDEX_W'(bits_left_q)-1'b1]};
+  // the bit index wraps within five bits, so it stays inside the dividend also while idle
+  assign dividend_bit = bits_left_q - 5'd1;
+  assign remainder_shifted = {remainder_q, dividend_q[INDEX_W'(dividend_bit)]};
 
   always_ff @(posedge clk) begin
     if (start) begin

@@ -28,8 +28,10 @@ module fk_dm_out
   typedef logic [BUFFER_SLOT_W-1:0] slot_t;
   typedef logic [PENDING_W-1:0] pending_t;
   typedef logic [BEAT_WORDS-1:0][BUFFER_WORD_W-1:0] beat_words_t;
+  typedef logic [SLOT_WORDS-1:0][BUFFER_WORD_W-1:0] slot_words_t;
 
-  localparam beat_words_t STAND_IN_WORDS = beat_words_t'(STAND_IN_METRICS);
+  // the writer's word select spans the slot, and the words past the beat read as zero
+  localparam slot_words_t STAND_IN_WORDS = slot_words_t'(STAND_IN_METRICS);
 
   // symbol schedule
   cycle_t cycle_q;
@@ -67,7 +69,7 @@ module fk_dm_out
   logic write_start;
   word_index_t write_word;
   logic write_en;
-  beat_words_t metric_words;
+  slot_words_t metric_words;
   logic [BUFFER_WORD_W-1:0] write_data;
   logic [BUFFER_BEATS-1:0] slot_complete_q;
   logic [BUFFER_BEATS-1:0] slot_last_q;
@@ -250,7 +252,7 @@ module fk_dm_out
     end
   end
 
-  assign metric_words = beat_words_t'(metrics_q);
+  assign metric_words = slot_words_t'(metrics_q);
   assign write_start = write_start_beat || write_start_stand_in;
   assign write_en = write_start || write_active_q;
   assign write_word = write_start ? '0 : write_word_q;
