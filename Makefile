@@ -86,8 +86,11 @@ $(BUILD)/elab/%/lint.txt: $(RTL_SOURCES) $(ELAB_LINT)
 
 # synthesis at 96 MHz on the slow corner, with the RAMs as macros
 .PHONY: synth
-synth: $(VARIANTS:%=$(BUILD)/synth/%/summary.txt)
+synth: $(VARIANTS:%=$(BUILD)/synth/%/summary.txt) $(BUILD)/synth/demod/summary.txt
 	@for summary in $^; do grep -q '^setup: met$$' $$summary || { echo "$$summary: setup missed"; exit 1; }; done
+
+$(BUILD)/synth/demod/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
+	$(SYNTH_RUN) fk_demod rtl/fk_demod.f syn/fk_nbldpc_synth.sdc $(@D)
 
 # The synthesis list is made in the output folder from the simulation list.
 $(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
