@@ -100,14 +100,16 @@ symbol's processing starts.
    * - 6, 7
      - Correlator adder tree, c_k registered at the end of 7. Phase memory and
        ring read in 7.
-     - Farrow coefficients, first Horner step.
+     - Farrow coefficients with the first Horner product in 6, first
+       Horner sum and second product in 7.
    * - 8
      - c_k rounded to cq_k. Energy sum E_k updated.
-     - Horner steps.
+     - Second Horner sum and third product.
    * - 9, 10
      - Products d_k and the leaving product, rounded. Ring written with
        cq_k and ``|y_k|^2`` at the end of 9.
-     - Rounding. Chip strobe valid in 10 (``timing_carrier_chip_s10``).
+     - Scaling by one third, rounding. Chip strobe valid in 10
+       (``timing_carrier_chip_s10``).
        Carrier phase to table address.
    * - 11
      - Repetition sum S_k.
@@ -230,8 +232,8 @@ The timing error sum is formed from the half-chip hold buffer and the winner's
 row. It is the sum over chips k = 0 to 62 of (w_k - w_(k + 1)) times half-chip
 sample k, where w_k is the row's Hadamard entry times the despreading sign.
 The Hadamard entry is -1 where the bitwise AND of row and chip index has odd
-parity. Eight chips a cycle are
-summed in c15 to c22.
+parity. The signs and half-chip samples of nine chips a cycle are registered
+in c15 to c21 and summed a cycle later, in c16 to c22.
 
 Symbol schedule
 ---------------
@@ -268,7 +270,11 @@ Symbol schedule
    * - c15
      - Winner and its c(a) registered.
      - decide
-   * - c15 to c22
+   * - c15 to c21
+     - Signs and half-chip samples of the timing error sum, nine chips a
+       cycle.
+     - corr
+   * - c16 to c22
      - Timing error sum over the half-chip samples.
      - corr
    * - c15 to c32
@@ -698,3 +704,8 @@ halos. The ring is the largest single item. Its sixteen macros are set by the
 second column of macros holds only 11 bits. The RAM wrapper tiles every
 two-port array with the 256x32 macro. Tiled with the 1024x32 macro the ring
 would take four macros and about 0.5 mm^2 less.
+
+The synthesis of the whole block at 96 MHz on the slow corner (``make synth``)
+gives 157 k cells, of which 18.6 k are flops, and 4.13 mm^2, of which the
+twenty macros take 1.93 mm^2. The logic is therefore about 2.2 mm^2, more
+than the estimate above.
