@@ -16,9 +16,9 @@ gives, then the decisions, the status word and the output order. It also
 checks the latency formula at the first output beat, the acceptance rules of
 the first beat and of the tlast beat, that an output beat holds while
 ``m_axis_tready`` is low, that ``pready`` is high in every access phase
-outside reset, that the three ports stay closed in the cycle in which
-``rst_n`` rises and the two after it, and that a frame converged at tau = M has
-a zero syndrome. The first access after a reset is left out of the ``pready``
+outside reset, that the three ports are closed at every clock edge while
+``rst_n`` is low, in the cycle in which it rises and in the two after it, and
+that a frame converged at tau = M has a zero syndrome. The first access after a reset is left out of the ``pready``
 check, because the test ``resetwait`` counts its wait states. The registers of an idle block are compared with
 the testbench's shadows at the end of every test. Both builds run the same
 list (``dv/tests/cases/tests_gf32.txt`` and ``tests_gf64.txt``).
@@ -212,7 +212,13 @@ reason. An entry names its source line by text, and a line that opens a
 function excludes the function. An entry that matches no point fails the
 target.
 
-.. list-table:: Coverage from ``make coverage``, SEED = 11
+The table below comes from a run of ``make coverage`` with SEED = 11 when
+each list held the 19 tests from ``smoke`` to ``samecycle``, before the tests
+from ``tausmall`` to ``midsize`` were added. The counts of the last run on the
+present lists were not recorded. Its percentages were 98.6 % of lines and
+99.3 % of branches on gf32, and 98.6 % and 98.6 % on gf64.
+
+.. list-table:: Coverage from ``make coverage``, SEED = 11, 19 tests a build
    :header-rows: 1
 
    * - Build
@@ -228,10 +234,10 @@ target.
      - 98.7 % (309 of 313)
      - 99.0 % (303 of 306)
 
-The lines left are the pair tests of the compressor's constant function
-``may_repeat``, which runs only at elaboration. The branches left are the
-zero read of an address past the end in ``fk_ram_1r1w`` and ``fk_ram_1p``,
-which no unit issues, and the else arm of the column check in
+In that run the lines left were the pair tests of the compressor's constant
+function ``may_repeat``, which runs only at elaboration. The branches left
+were the zero read of an address past the end in ``fk_ram_1r1w`` and
+``fk_ram_1p``, which no unit issues, and the else arm of the column check in
 ``fk_ingest_metric_store``.
 
 Cover points
@@ -285,8 +291,8 @@ list.
 
 A point passes on its hits over both builds. The entries ``c_entry3_c6`` to
 ``c_entry7_c10`` exist in gf64 alone. The report of ``make coverage`` with
-SEED = 11 shows every point hit on each build it exists in, with these
-exceptions:
+SEED = 11 shows every point hit on each build it exists in. Two of the hits
+are narrow:
 
 * Every stall point is hit on both builds. The two-cycle stall
   ``c_stall_2`` is hit on gf64 by the mid-size codes of the test
@@ -299,8 +305,9 @@ exceptions:
 Run time
 --------
 
-The coverage points slow the simulation about twofold. The 14 gf32 tests of
-``make test-top``, three at a time, took 31 s of wall time and 40 s of CPU
+The coverage points slow the simulation about twofold. The 14 gf32 tests
+that the list held when this was measured, run by ``make test-top`` three at a
+time, took 31 s of wall time and 40 s of CPU
 time without the points, and 64 s and 84 s with them, on a shared machine.
 The gf32 build took 15 minutes without them and 16 with them, with three
 jobs, and 40 % more CPU time. The branch points of the conditional assigns in
@@ -311,7 +318,7 @@ simulator split that array.
 Formal proofs
 -------------
 
-``make formal`` proves four properties with SymbiYosys on a small
+``make formal`` proves the three properties below with SymbiYosys on a small
 configuration (``formal/fk_cfg_formal_pkg.sv``: GF(8), Z = 5, four lanes, two
 block rows, the gf32 stage constants). Each is also a concurrent assertion in
 a bound checker, which the Verilator tests and ``make sim-event`` run.
