@@ -10,8 +10,9 @@ GF(32) and GF(64), built for IHP SG13G2 at 96 MHz.
   pipeline, hazards and memories.
 * `Design review <design_review.rst>`_ lists the faults found in the design
   before RTL, their fixes and the tests that cover them.
-* `Verification <verification.rst>`_ gives the coverage figures, their
-  exclusions and the cover points.
+* `Verification <verification.rst>`_ gives the decoder's testbenches and
+  tests, the coverage figures with their exclusions, the cover points, the
+  formal proofs, the mutants and the checks of the netlists.
 
 The burst demodulator ``fk_demod`` delivers the gf64 decoder's symbol metrics
 from complex baseband samples.
