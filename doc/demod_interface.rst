@@ -338,8 +338,12 @@ turns its path off.
      - KI_SHIFT
      - Integral gain shift s.
 
-The four counters wrap modulo 2^32. Between bursts DETECTS equals
-FALSE_DETECTS + BURSTS, and during a burst it is one more. The mean amplitude
+The four counters wrap modulo 2^32. A counter shows its new value from the
+cycle after its event. The events are the detection for DETECTS, the end of
+the burst for FALSE_DETECTS and BURSTS (the cycle in which STATUS.STATE
+changes), and cycle T - 26 of the overflowing symbol for OVERFLOWS (see Output
+buffer and truncation). Between bursts DETECTS equals FALSE_DETECTS + BURSTS,
+and during a burst it is one more. The mean amplitude
 and noise variance are A = AMPLITUDE / K_a and
 sigma^2 = 1,024 NOISE_SUM / (63 K_a), which software computes when it needs
 them.
@@ -364,9 +368,12 @@ detector fire on noise, which the signal test then rejects.
 
 Setting CTRL.ENABLE restarts the block's signal processing from a clean
 state. The matched filter and the detector forget every sample accepted up to
-and including the cycle of the write, sample numbering restarts (see Input
-stream), and the detector takes K_det from DET_REPS, which then stays fixed
-until ENABLE is cleared. No filtered sample comes out for the first 7 samples,
+and including the cycle of the write. Samples still in the pipeline at the
+write are dropped, so no filtered sample, energy, sum or crossing of theirs
+comes out afterwards. Sample numbering restarts (see Input stream), and the
+detector takes K_det from DET_REPS, which then stays fixed until ENABLE is
+cleared. The timing scale of every burst until the next restart uses that
+same K_det. No filtered sample comes out for the first 7 samples,
 and the detector takes no detection before filtered sample 128 (K_det + 1).
 Writing 1 while ENABLE is set changes nothing. Clearing ENABLE in SEARCH
 returns the block to IDLE at once, and a burst that was already detected runs
@@ -408,8 +415,9 @@ Where requests meet
        are loaded
      - Returns the old value. The four are loaded in the same cycle, but
        separate reads around that cycle can mix two bursts.
-   * - A counter read in the cycle it increments
-     - Returns the old value.
+   * - A counter read whose access phase is in the cycle of the counter's
+       event
+     - Returns the old value. A read one cycle later returns the new one.
    * - A register write in the cycle the state changes
      - Takes effect as in any other cycle. A write that sets CTRL.ENABLE is
        checked against the state before the change, so it is refused in the
@@ -521,7 +529,8 @@ Reset
 -----
 
 While ``rst_n`` is low, in the cycle in which it rises and in the two cycles
-after that, ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low. The
+after that, ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low. They
+fall as soon as ``rst_n`` falls, whatever state the registers start in. The
 release passes a two-stage synchronizer, and the ports open one cycle after
 the internal reset ends, so no transfer meets logic that is still in reset.
 These are the decoder's cycles, so both blocks open their ports in the same
