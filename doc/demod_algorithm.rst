@@ -122,7 +122,8 @@ sample n + 7 is taken::
 for the real and the imaginary part alike. The taps are
 h(k) = round(127 g(k/2) / g(0)) for the unit-energy pulse g, and those beyond
 3.5 chips round to zero. Input samples before the first one after a restart
-count as zero. The gain is chosen so that noise alone at the
+count as zero, and a sample that the restart finds still in the filter or
+the detector gives no output. The gain is chosen so that noise alone at the
 lowest input level gives y an RMS of about 29 LSB in each part, and a burst at
 +10 dB and the highest level stays below the clamp.
 
@@ -175,9 +176,10 @@ whatever the values after the crossing are. The peak gives the timing phase to
 half a chip and the end of a repetition: the window of C_(n*) ends at the last
 chip of a preamble repetition.
 
-Configuration (R, K_det, P, K_a, THRESH, the gains, BURST_SYMS and CODE_SLOT)
-is taken at the crossing sample n_0 and holds until the burst ends. The
-detector's own K_det is the one in force at the last restart.
+Configuration (R, P, K_a, the gains, BURST_SYMS and CODE_SLOT) is taken at
+the crossing sample n_0 and holds until the burst ends. K_det is the one in
+force at the last restart, in the detector and in the timing scale U alike,
+and THRESH is the one in force when a sample is tested.
 
 Acquisition
 -----------
