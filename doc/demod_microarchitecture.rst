@@ -32,8 +32,10 @@ Units
      - Contents
    * - Reset
      - ``fk_reset_sync``
-     - The decoder's synchronizer, with ``ports_open`` one cycle after the
-       internal reset ends.
+     - The decoder's synchronizer. ``ports_open`` rises one cycle after the
+       internal reset ends and is qualified by the internal reset level, so
+       it is low from the instant ``rst_n`` falls whatever the gate register
+       holds.
    * - Front end
      - ``fk_dm_front``
      - ``s_axis`` slave, input register, RRC matched filter as a symmetric
@@ -57,21 +59,22 @@ Units
        Hadamard transform, timing error sum of the winning row over the
        half-chip samples.
    * - Decision and estimation
-     - ``fk_dm_decide``
-     - Argmax, CORDIC shared by three jobs, timing error, amplitude and noise
+     - ``fk_dm_decide``, with ``fk_dm_cordic`` and ``fk_dm_divider``
+     - Argmax, CORDIC shared by four jobs, timing error, amplitude and noise
        sums, signal test, sequential divider for the timing scale and G.
    * - Metric output
      - ``fk_dm_out``
      - Metric scaling, output buffer on a RAM wrapper, pending count,
        truncation and stand-in beat, ``m_axis`` master.
    * - Control
-     - ``fk_dm_ctrl``
+     - ``fk_dm_ctrl``, with ``fk_dm_regs`` and ``fk_event_counter``
      - APB4 slave, registers and counters, burst state machine,
        configuration sampled at detection, repetition and symbol counts.
 
 The top ``fk_demod`` connects the units by name. The file list is
-``rtl/fk_demod.f``, and the wrappers ``fk_reset_sync`` and ``fk_ram_1r1w``
-come from ``rtl/wrap/``, shared with the decoder.
+``rtl/fk_demod.f``. The wrappers ``fk_reset_sync`` and ``fk_ram_1r1w`` come
+from ``rtl/wrap/`` and the counter ``fk_event_counter`` from ``rtl/``, all
+shared with the decoder.
 
 Sample pipeline
 ---------------
@@ -126,8 +129,14 @@ The threshold test of a sample is made in cycle 14, which bounds the THRESH
 case of the interface chapter's table at 16 cycles.
 
 A restart (CTRL.ENABLE set) clears the filter and correlator delay lines, the
-energy sums and the sample counters in one cycle. The next seven accepted
-samples only fill the filter, and the eighth gives filtered sample 0.
+interpolator window, the energy sums, the peak window and the sample counters
+in one cycle. It also clears the valid bit of every stage of the front end,
+the detector, the timing unit and the carrier unit, so the samples and chips
+in flight are dropped and none of them reaches a later unit. The sample
+offered in the cycle of the restart completes its handshake and is dropped
+too. The next seven accepted samples only fill the filter, and the eighth
+gives filtered sample 0. The correlator, decision and output units have no
+restart.
 
 Preamble detector
 -----------------
@@ -164,6 +173,21 @@ since the restart and reads the phase memory as zero while the count is below
 enabled from sample 128 (K_det + 1). That count saturates at 2,048, while the
 ring and phase addresses and the 16-bit sample numbers that the units pass
 come from a counter that wraps.
+
+K_det reaches the detector on ``ctrl_detect_det_reps``, the DET_REPS register
+itself, and the detector latches it at the restart. The control latches the
+same value at the restart and passes it to the decision unit on a port of its
+own, ``ctrl_decide_det_reps``, for the timing scale U. The configuration
+sampled at detection holds no K_det.
+
+A crossing counts only in SEARCH and only for a sample after the resume
+index, the number of the filtered sample that completed the last chip of the
+burst before. After reset and after a restart the resume index is 0xFFFF, the
+number before sample 0, so every sample counts. A sample is after the resume
+index when its number less the index, taken modulo 2^16 as a signed value, is
+positive. The first such sample arms the detector, which then stays armed
+until the control leaves SEARCH, so the wrap of the sample numbers never
+stops a search.
 
 The first crossing in SEARCH, at sample k_0, is the detection. It opens a peak
 window of 128 samples, the crossing sample included, which keeps the first
@@ -363,10 +387,13 @@ meets the reader on one address, which the two-port macro could not resolve.
 A beat takes 12 cycles to drain while a new beat comes every 127 cycles or
 more.
 
-The truncation state has two bits, one set once the burst has written a beat
-and one set while a stand-in is owed. The first overflow of a burst sets the
-stand-in flag if the burst has written a beat, and tells the control to count
-OVERFLOWS. While the flag is set, every symbol write of any burst is refused,
+The truncation state has three bits: one set once the burst has written a
+beat, one set while the burst drops its symbols and one set while a stand-in
+is owed. The first two are loaded afresh at symbol 0 of each burst. The first
+overflow of a burst sets the dropping flag, sets the stand-in flag if the
+burst has written a beat, and tells the control to count OVERFLOWS. A symbol
+of a dropping burst is neither written nor counted again, so a burst whose
+symbol 0 overflows emits nothing. While the flag is set, every symbol write of any burst is refused,
 and the stand-in, 12 words of metrics 20 with ``tlast`` set, is written in the
 first cycle in which the count is below 16 and the writer is idle. Writing it
 clears the flag.
@@ -426,8 +453,11 @@ The APB slave follows the decoder's register block. The address is decoded in
 the setup phase and registered, and the access phase completes with no wait
 state. A write is checked against its field's range and, for the four
 repetition registers, against the sum rule computed from the register values
-with the written one in place. The counters use the decoder's split form,
-with a registered step and a 16-bit carry chain.
+with the written one in place. The counters are instances of
+``fk_event_counter``, as in the decoder. An event only sets a step flag, and the counter
+shows the new value from the next cycle, taken from a register that holds the
+value plus one, with the low half's carry registered, so no 32-bit carry chain
+follows an event.
 
 Inter-unit signals
 ------------------
@@ -456,7 +486,16 @@ change only between bursts or on an APB write.
      - logic, ``sample_index_t``
      - ctrl, detect
      - Crossings count in SEARCH, for samples after the last strobe of the
-       burst before.
+       burst before. The index is 0xFFFF after reset and after a restart.
+   * - ``ctrl_detect_det_reps``, ``ctrl_detect_thresh``
+     - ``logic [REPS_W-1:0]``, ``logic [THRESH_W-1:0]``
+     - ctrl, detect
+     - DET_REPS and THRESH as the registers hold them. The detector latches
+       K_det at the restart and reads THRESH on every sample.
+   * - ``ctrl_decide_det_reps``
+     - ``logic [REPS_W-1:0]``
+     - ctrl, decide
+     - K_det as latched at the last restart, for the timing scale.
    * - ``detect_ctrl_cross_s15``
      - ``dm_cross_t``
      - detect, ctrl
@@ -530,7 +569,8 @@ change only between bursts or on an APB write.
    * - ``out_ctrl_overflow``
      - logic
      - out, ctrl
-     - A burst lost its first beat to a full buffer. OVERFLOWS counts.
+     - The first symbol of a burst to overflow, at its c16. OVERFLOWS
+       counts.
 
 Observation points
 ------------------
