@@ -76,14 +76,15 @@ Decoder `fk_nbldpc`:
   128-bit stream.
 - Two code slots loaded over APB and selected per frame, with Imax and tau.
 - Compressed CN messages (4L + Nb fields a row), two-stage two-minimum finder,
-  recovery of the symbols outside the compressed set from entry L with a
-  build offset, delta-domain LLR update, and termination after tau consecutive
-  valid layers.
+  recovery of the symbols outside the compressed set from entry L's per-lane
+  value, delta-domain LLR update, and termination after tau consecutive valid
+  layers.
 - Input buffering of the next frame during decoding, frame errors reported in
   order, and backpressure on both streams, with register slices at the output
   stream and the gf32 input.
-- Bound checkers with concurrent assertions on every unit and on the ports,
-  and formal proofs of the hazard scoreboard and of frame order.
+- Bound checkers with concurrent assertions on every unit but the CN store
+  and on the ports, and formal proofs of the hazard scoreboard, of frame order
+  through the input buffer and the output, and of the output side's latency.
 
 Burst demodulator `fk_demod`:
 
@@ -97,9 +98,9 @@ Burst demodulator `fk_demod`:
   truncation rule on overflow.
 - APB registers for the burst length, code slot, repetition counts,
   threshold and loop gains, with status and counters.
-- Every unit has a bound checker and a unit testbench against the C model,
-  and the top has a smoke run. The chain test with the decoder is not built
-  yet (see the known issues).
+- Every unit has a bound checker and a unit testbench, against the C model
+  for all but the control unit, and the top has a smoke run against the model.
+  The chain test with the decoder is not built yet (see the known issues).
 
 The decoder's specification is in `doc/`: the interface (`doc/interface.rst`),
 the bit-exact decoding algorithm (`doc/algorithm.rst`), the microarchitecture
@@ -114,13 +115,13 @@ sees the blocks through `sw/fk_nbldpc_regs.h` and `sw/fk_demod_regs.h`.
 | Command | What it does |
 | --- | --- |
 | `make test VARIANT=gf32 SEED=11` | CN unit testbench, the top-level testbench with every layer compared with the C reference model over DPI, and the model's self-tests |
-| `make test-demod` | The demodulator model's self-test, its unit testbenches against the model and the top-level smoke run |
-| `make lint` | Verilator `-Wall` and slang on both decoder builds, with and without the bound checkers, and on the demodulator and its units |
+| `make test-demod` | The demodulator model's self-test, its unit testbenches (against the model, but for the control unit) and the top-level smoke run |
+| `make lint` | Verilator `-Wall` and slang on both decoder builds, with and without the bound checkers, and on the demodulator and its units with theirs, and a compile of the decoder's register header for each build |
 | `make elab` | The synthesis tool's design lint on both decoder builds and the demodulator |
 | `make coverage` | Line, branch and cover-point figures from the data of the `make test` runs of both builds |
 | `make formal` | SymbiYosys proofs of the scoreboard, input frame order and output order and latency, at a small size |
 | `make mutants` | The thirty deliberate faults of `dv/mutants/table.rst`, each against its test |
-| `make sim-event VARIANT=gf32` | Top-level tests with every bound checker in the event-driven simulator |
+| `make sim-event VARIANT=gf32` | The top-level tests `smoke`, `stall` and `errframes` with every bound checker in the event-driven simulator |
 | `make synth` | Synthesis and timing of both decoder builds at 96 MHz, slow corner |
 | `make pnr` | Synthesis and layout of the reduced gf32 top, the gf64 input buffer and the gf64 VN lane and CN unit at the slow and fast corners, the equivalence check of each routed netlist, and `make gls` on both builds |
 | `make gls VARIANT=gf32` | The test `smoke` on the synthesized full netlist in the event-driven simulator, started from X, with the check that the control outputs are known in and after reset |
@@ -195,7 +196,8 @@ decisions satisfy every check.
 | Run time on 2 threads, peak memory | 12 minutes, 5.1 GB | 16 minutes, 8.0 GB | |
 
 These synthesis runs were made on the RTL of the VN lane and update rebuild,
-before the sequencer's reduction of a shift modulo Z, which was not
+before the sequencer's reduction of a shift modulo Z, the shared event counter
+module and the reset synchronizer's qualified port gate, none of which was
 synthesized. The synthesis constraints hold 1 ns of the period back as setup
 uncertainty, so that a path that meets there keeps that much for layout. The
 tool spends any slack beyond that margin on area, so both builds end a few
@@ -207,9 +209,11 @@ into the gf64 lane's S1, and the first-touch read of the gf32 input slots
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
 without fill and decap cells. The gf32 top and the gf64 VN lane were laid
-out on the current RTL, except that the event counters have since moved, as
-they were, into a module of their own. The gf64 input buffer and CN unit were laid out on
-the release 1.0 RTL, and neither has changed since.
+out on the RTL of the VN lane rebuild and the shift modulo Z. Since then the
+event counters have moved, as they were, into a module of their own, and the
+reset synchronizer's port gate has been qualified by the synchronized reset
+level, both outside the VN lane. The gf64 input buffer and CN unit were laid
+out on the release 1.0 RTL, and neither has changed since.
 
 | Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | gf64 VN lane `fk_vn_lane` | gf64 CN unit `fk_cn_unit`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- | --- | --- |
@@ -254,7 +258,7 @@ fixes.
 | Figure | Result | Target |
 | --- | --- | --- |
 | Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat | 36 passed, 0 failed | |
-| Unit testbenches against the model (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 13 peaks, timing 9,117 strobes, carrier 9,664 chips, correlator 2,296 checks, decision 72,642 checks, output 658 beats with 13 overflows, back end together 1,735 checks, control 810 checks | |
+| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 13 peaks, timing 9,117 strobes, carrier 9,664 chips, correlator 2,296 checks, decision 72,642 checks, output 658 beats with 13 overflows, back end together 1,735 checks, control 810 checks | |
 | Top-level smoke run (`make test-demod`, `test-demod-top`) | two strong bursts of 12 symbols at one sample a clock, every beat equal to the model's, 24 of 24 | |
 | Chain on the model, FER 1e-2 with random offsets, 300 bursts a point (`make dmfer EBN0=1.2:0.2:2.0 FRAMES=300`) | 1.60 dB against 1.40 dB on ideal metrics, a loss of about 0.2 dB | loss of 1.0 dB or less at 20,000 bursts a point |
 | Missed bursts and marker errors at 1.6 dB, 2,000 bursts (`make dmfer EBN0=1.6 FRAMES=2000 DMFER_SEED=3`) | 2 missed (1e-3), 3 marker errors | at most 1e-3 missed |
@@ -285,8 +289,9 @@ Decoder:
   closest path outside the decoding pipeline, and it moves with changes that
   do not touch it: with the margin held back, gf64 kept +0.18 ns on it, then
   -0.28 ns in a run of an intermediate state of the VN lane rebuild, and
-  +0.08 ns on the rebuilt RTL. The sequencer's reduction of a shift modulo Z
-  and the shared event counter module were not synthesized.
+  +0.08 ns on the rebuilt RTL. The sequencer's reduction of a shift modulo Z,
+  the shared event counter module and the qualified port gate were not
+  synthesized.
 - Before the tool's repair the netlists miss by 2.21 ns (gf32, the VN lane's
   S2) and 1.48 ns (gf64, the VN lane's S3). These are logic paths, not pure
   fan-out nets.
@@ -333,16 +338,18 @@ Decoder:
   ingest proof checks the stored symbol against the store's write port, not
   against `s_axis_tdata`, no proof covers the gf64 metric store, and the
   latency proof covers the output side only.
-- The synthesis tool warns (MAP-008) of a multiplexer in front of a register
-  it takes for the first stage of a synchronizer, on both builds. The
-  warning comes from the port gate `ports_open` through `s_axis_tready`: it
-  goes away when the gate is tied high or left out of `s_axis_tready`, and
-  stays when the rst_n false path, `s_axis_tlast` in `s_axis_tready`, the
-  FRAMES_IN count or the input slot release is taken out (runs of the
-  reduced gf32 build). The register has not been named. By reading the
-  design no hazard follows, because `ports_open` falls only with the
-  internal reset, which clears the registers behind it at the same time,
-  and rises on a clock edge.
+- The synthesis tool warns of a multiplexer in front of a register it takes
+  for the first stage of a synchronizer, on both builds (the warning is named
+  in `tools/README.rst`). The warning comes from the port gate `ports_open`
+  through `s_axis_tready`: it goes away when the gate is tied high or left
+  out of `s_axis_tready`, and stays when the rst_n false path, `s_axis_tlast`
+  in `s_axis_tready`, the FRAMES_IN count or the input slot release is taken
+  out (runs of the reduced gf32 build). The register has not been named. These runs predate
+  the qualification of the gate by the synchronized reset level, and the
+  warning has not been looked for since. By reading the design no hazard
+  follows, because `ports_open` falls only with the internal reset, which
+  clears the registers behind it at the same time, and rises on a clock
+  edge.
 - Area is 34.5 mm² (gf32) and 60.8 mm² (gf64), mostly flops of the
   a posteriori memory and input slots, which the microarchitecture keeps in
   flops so a read register can take a same-edge write.
@@ -368,14 +375,16 @@ Burst demodulator:
   synthesis tool's design lint warns that an index in the divider and one
   in the output unit can pass the end of their arrays (their counters stop
   short of it).
-- Where the chapters are silent the RTL makes its own choice, and the
-  chapters do not yet say so: samples in flight at a restart are dropped,
-  the resume index after a restart is 0xFFFF, the decision unit takes K_det
-  on a port of its own, and the counters step one cycle after their event.
-- The demodulator departs from the plan in three places: a burst whose first
-  symbol finds the output buffer full emits nothing, the output buffer is one
-  two-port 256 x 32 macro holding 16 beats, and the detector's history takes
-  16 of its 20 macros.
+- A write that sets CTRL.ENABLE with its access phase in the first three
+  cycles after a burst has ended in IDLE loses that burst's last beat. The
+  restart clears the carrier unit's valid bits while the burst's last chip
+  is still in its pipeline, so the last symbol never reaches the correlator
+  and the decoder's frame stays open, where the interface chapter says that
+  every beat of the burst is emitted. Found by reading the RTL, not run.
+- The demodulator departs from the plan in three places, which its chapters
+  state: a burst whose first symbol finds the output buffer full emits
+  nothing, the output buffer is one two-port 256 x 32 macro holding 16
+  beats, and the detector's history takes 16 of its 20 macros.
 - The top-level smoke run ignores the output handshake before the first
   clock edge, because with a random start state `m_axis_tvalid` reads high
   there while `rst_n` is low.
