@@ -393,10 +393,10 @@ is owed. The first two are loaded afresh at symbol 0 of each burst. The first
 overflow of a burst sets the dropping flag, sets the stand-in flag if the
 burst has written a beat, and tells the control to count OVERFLOWS. A symbol
 of a dropping burst is neither written nor counted again, so a burst whose
-symbol 0 overflows emits nothing. While the flag is set, every symbol write of any burst is refused,
-and the stand-in, 12 words of metrics 20 with ``tlast`` set, is written in the
-first cycle in which the count is below 16 and the writer is idle. Writing it
-clears the flag.
+symbol 0 overflows emits nothing. While the stand-in flag is set, every symbol
+write of any burst is refused, and the stand-in, 12 words of metrics 20 with
+``tlast`` set, is written in the first cycle in which the count is below 16
+and the writer is idle. Writing it clears the flag.
 
 Control
 -------
@@ -454,10 +454,10 @@ the setup phase and registered, and the access phase completes with no wait
 state. A write is checked against its field's range and, for the four
 repetition registers, against the sum rule computed from the register values
 with the written one in place. The counters are instances of
-``fk_event_counter``, as in the decoder. An event only sets a step flag, and the counter
-shows the new value from the next cycle, taken from a register that holds the
-value plus one, with the low half's carry registered, so no 32-bit carry chain
-follows an event.
+``fk_event_counter``, as in the decoder. An event only sets a step flag, and
+the counter shows the new value from the next cycle, taken from a register
+that holds the value plus one, with the low half's carry registered, so no
+32-bit carry chain follows an event.
 
 Inter-unit signals
 ------------------
