@@ -343,10 +343,9 @@ cycle after its event. The events are the detection for DETECTS, the end of
 the burst for FALSE_DETECTS and BURSTS (the cycle in which STATUS.STATE
 changes), and cycle T - 26 of the overflowing symbol for OVERFLOWS (see Output
 buffer and truncation). Between bursts DETECTS equals FALSE_DETECTS + BURSTS,
-and during a burst it is one more. The mean amplitude
-and noise variance are A = AMPLITUDE / K_a and
-sigma^2 = 1,024 NOISE_SUM / (63 K_a), which software computes when it needs
-them.
+and during a burst it is one more. The mean amplitude and noise variance are
+A = AMPLITUDE / K_a and sigma^2 = 1,024 NOISE_SUM / (63 K_a), which software
+computes when it needs them.
 
 Besides the general rules above, these writes are refused:
 
@@ -373,8 +372,8 @@ write are dropped, so no filtered sample, energy, sum or crossing of theirs
 comes out afterwards. Sample numbering restarts (see Input stream), and the
 detector takes K_det from DET_REPS, which then stays fixed until ENABLE is
 cleared. The timing scale of every burst until the next restart uses that
-same K_det. No filtered sample comes out for the first 7 samples,
-and the detector takes no detection before filtered sample 128 (K_det + 1).
+same K_det. No filtered sample comes out for the first 7 samples, and the
+detector takes no detection before filtered sample 128 (K_det + 1).
 Writing 1 while ENABLE is set changes nothing. Clearing ENABLE in SEARCH
 returns the block to IDLE at once, and a burst that was already detected runs
 to its end.
