@@ -244,11 +244,12 @@ algorithm's transform bit for bit. The algorithm's clamps are symmetric, so
 the despread chips keep their 11 bits, and each stage adds one bit, up to 17.
 
 The cover generator steps its LFSR once a cycle and fills the next symbol's
-64 cover chips in c23 to c86. It is seeded after the marker's second
-repetition has been found negative (c8), which leaves time to fill the first
-payload symbol's cover before its c0. Because despreading is applied to the
-buffered symbol, the choice between p and the cover is made at c0 and needs
-no guess about the marker.
+64 cover chips in c23 to c86. After a repetition before the payload it starts
+again from the seed at c23, and after a payload symbol it runs on, so the
+chips ready at the c0 of payload symbol 0 are s_0 to s_63 whichever
+repetition carried the marker. Because despreading is applied to the buffered
+symbol, the choice between p and the cover is made at c0 from the symbol's
+kind and needs no guess about the marker.
 
 The timing error sum is formed from the half-chip hold buffer and the winner's
 row. It is the sum over chips k = 0 to 62 of (w_k - w_(k + 1)) times half-chip
