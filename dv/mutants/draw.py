@@ -32,9 +32,31 @@ CONTROL_WORDS = {
     "wr",
 }
 
+# the demodulator's own sequencing words, used for its files alone so that the
+# decoder's draws stay as they were
+DEMOD_CONTROL_WORDS = CONTROL_WORDS | {
+    "restart", "strobe", "active", "running", "step", "steps", "cycle", "rep", "reps",
+    "search", "acquire", "timeout", "armed", "finish", "complete", "written", "owed",
+    "commit", "overflow", "resume", "rotating", "leaving", "dropping", "seen", "found",
+    "failed", "detection", "marker",
+}
+
+# The demodulator's CORDIC and divider have no testbench of their own and are
+# tested inside the decision unit, and its registers inside the control unit.
 # The CN testbench compiles the check-node unit and its stages but not the
 # message store, so the store's rows go to a top-level test.
 UNIT_TESTS = [
+    ("fk_dm_cordic", "dm-decide"),
+    ("fk_dm_divider", "dm-decide"),
+    ("fk_dm_regs", "dm-ctrl"),
+    ("fk_dm_ctrl", "dm-ctrl"),
+    ("fk_dm_front", "dm-front"),
+    ("fk_dm_detect", "dm-detect"),
+    ("fk_dm_timing", "dm-timing"),
+    ("fk_dm_carrier", "dm-carrier"),
+    ("fk_dm_corr", "dm-corr"),
+    ("fk_dm_decide", "dm-decide"),
+    ("fk_dm_out", "dm-out"),
     ("fk_cn_store", "random"),
     ("fk_cn_", "test-cn"),
     ("fk_seq_issue", "stall"),
@@ -179,7 +201,8 @@ def candidates(files):
                 continue
             parts = {part for name in re.findall(r"[A-Za-z_][\w.]*", code)
                      for part in re.split(r"[_.]", name.lower())}
-            pools["control" if parts & CONTROL_WORDS else "datapath"].append((path, number, raw))
+            words = DEMOD_CONTROL_WORDS if path.startswith("rtl/fk_dm_") else CONTROL_WORDS
+            pools["control" if parts & words else "datapath"].append((path, number, raw))
     return pools
 
 
