@@ -37,6 +37,20 @@ void dm_timing_model_restart(int burst_syms) {
   }
 }
 
+/* tracking from a start index and quarter given by the testbench, as if a peak had been
+   found START_OFFSET samples before it */
+void dm_timing_model_start(int start, int quarter) {
+  model->peak = (int64_t)start - START_OFFSET;
+  model->peak_power = 1;
+  model->peak_before = quarter < 0 ? 4 : 0;
+  model->peak_after = quarter > 0 ? 4 : 0;
+  model->peak_s_re = 1 << 12;
+  model->peak_s_im = 0;
+  model->peak_c_re = 1 << 12;
+  model->peak_c_im = 0;
+  start_tracking(model);
+}
+
 int dm_timing_model_sample(int in_i, int in_q, int64_t *values) {
   int tracking = model->tracking;
   int64_t tau = model->tau;

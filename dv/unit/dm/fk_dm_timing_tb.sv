@@ -28,6 +28,7 @@ module fk_dm_timing_tb;
   localparam int FLAG_END = 16;
 
   import "DPI-C" function void dm_timing_model_restart(input int burst_syms);
+  import "DPI-C" function void dm_timing_model_start(input int start, input int quarter);
   import "DPI-C" function int dm_timing_model_sample(
     input int in_i,
     input int in_q,
@@ -135,6 +136,7 @@ module fk_dm_timing_tb;
   int gap_percent;
   int cycles;
   int error_countdown;
+  int early_strobes;
   bit armed;
   bit start_pending;
   sample_index_t start_at;
@@ -189,6 +191,9 @@ module fk_dm_timing_tb;
       end
       ctrl_timing_start.valid <= 1'b0;
       decide_timing_error_c26.valid <= 1'b0;
+      if (!armed && (timing_all_chip_s10.valid || timing_nco_valid_s10)) begin
+        mismatch("strobe from reset to the first restart");
+      end
       if (!armed && !ctrl_all_restart) continue;
 
       if (timing_all_chip_s10.valid) begin
@@ -335,6 +340,26 @@ module fk_dm_timing_tb;
     ctrl_all_restart = 1'b0;
   endtask
 
+  // A start right after a restart, so that the first strobes take samples from before the
+  // restart into their window. The unit must see them as zero, like the model.
+  task automatic early_start(longint wave_seed, int start, int quarter);
+    int seen;
+    restart();
+    dm_timing_model_start(start, quarter);
+    ctrl_timing_start.valid = 1'b1;
+    ctrl_timing_start.start_index = sample_index_t'(start);
+    ctrl_timing_start.quarter = 2'(quarter);
+    seen = strobes;
+    wave_samples(wave_seed, 0.0, 0.002, 0.4, 60.0, 0.0, 0.25, EARLY_SAMPLES);
+    repeat (40) @(negedge clk);
+    if (strobes_expected.size() != 0) begin
+      mismatch($sformatf("early start %0d quarter %0d: %0d model strobes never seen", start,
+                         quarter, strobes_expected.size()));
+    end
+    if (strobes == seen) mismatch($sformatf("early start %0d quarter %0d: no strobe", start, quarter));
+    early_strobes += strobes - seen;
+  endtask
+
   task automatic wave_samples(longint wave_seed, real ecn0_db, real freq, real phase, real ppm,
                               real start, real level, int count);
     int in_i;
@@ -354,6 +379,7 @@ module fk_dm_timing_tb;
   endtask
 
   localparam int BURST_SAMPLES = (32 + 2 + BURST_SYMS) * 128 + 800;
+  localparam int EARLY_SAMPLES = 64;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -393,6 +419,16 @@ module fk_dm_timing_tb;
       mismatch($sformatf("%0d model strobes never seen", strobes_expected.size()));
     end
     if (starts < 3) mismatch($sformatf("only %0d bursts started", starts));
+
+    // a start that puts the first strobe before sample 0 gives no strobe at all
+    gap_percent = 0;
+    for (int start = -3; start <= 0; start++) begin
+      for (int quarter = -1; quarter <= 1; quarter++) begin
+        if (start == -3 && quarter < 0) continue;
+        early_start(longint'(seed) + 50 + 3 * longint'(start) + longint'(quarter), start, quarter);
+      end
+    end
+    $display("fk_dm_timing_tb: %0d strobes after early starts", early_strobes);
     $display(
         "fk_dm_timing_tb: seed %0d, %0d samples accepted, %0d bursts started, %0d ended, %0d strobes, %0d repetitions, %0d loop errors, %0d mismatches",
         seed, accepted, starts, ends, strobes, repetitions, loop_errors, errors);
