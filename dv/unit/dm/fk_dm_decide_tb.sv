@@ -609,6 +609,9 @@ module fk_dm_decide_tb;
     timing_sum_c23 = '0;
     set_config(THRESH_DEFAULT, 8, 6, 8, 24);
     repeat (3) @(negedge clk);
+    expect_equal("reset", "valid outputs in reset",
+                 longint'({acquire.valid, estimate.valid, marker_c8.valid, winner_c15.valid,
+                           timing_error_c26.valid, carrier_error_c33.valid}), 0);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
