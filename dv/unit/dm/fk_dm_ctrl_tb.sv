@@ -347,6 +347,7 @@ module fk_dm_ctrl_tb;
     read_expect(A_OVERFLOWS, 0);
     check(ctrl_detect_search == 1'b0, "search after reset");
     check(ctrl_detect_resume_index == 16'hFFFF, "resume index after reset");
+    check(ctrl_burst_end == '0, "burst end record after reset");
   endtask
 
   task automatic test_refusals();
