@@ -188,12 +188,21 @@ module fk_dm_carrier_tb;
     end
 
   // driver of the unit's inputs, one event a cycle at most
+  int unsigned idle_noise = 32'h1234_5678;
+
   initial
     forever begin
       item_t item;
       @(negedge clk);
       decide_all_acquire.valid = 1'b0;
       decide_carrier_error_c33.valid = 1'b0;
+
+      // an idle loop error carries changing fields, from a generator of its own so that
+      // the gaps drawn with $urandom stay as they were
+      idle_noise = idle_noise * 32'd1664525 + 32'd1013904223;
+      decide_carrier_error_c33.tracking = idle_noise[31];
+      decide_carrier_error_c33.value = LOOP_ERROR_W'(idle_noise[30:15]);
+
       timing_all_chip_s10.valid = 1'b0;
       if ((pending.size() == 0) || (($urandom % 100) < gap_percent)) continue;
       item = pending.pop_front();
