@@ -4,7 +4,8 @@
 Each drawn line of the copy is rewritten so that it behaves as its old text
 unless the plusarg +MUTANT names its row, in which case it behaves as its new
 text. The selector is a variable of the package fk_mutant_pkg, which is
-appended to the copy of rtl/fk_pkg.sv and reads the plusarg once. Line numbers
+appended to the copies of rtl/fk_pkg.sv and rtl/fk_dm_pkg.sv, the first file
+of every decoder and demodulator build, and reads the plusarg once. Line numbers
 of the copy stay those of the product, so that messages of the tools point at
 the product's lines.
 
@@ -23,6 +24,7 @@ from draw import ROOT, closing  # noqa: E402
 from table import read_table  # noqa: E402
 
 PACKAGE_FILE = "rtl/fk_pkg.sv"
+DEMOD_PACKAGE_FILE = "rtl/fk_dm_pkg.sv"
 
 # lint_off: the package shares a file with fk_pkg in the copy only
 PACKAGE = """
@@ -91,6 +93,26 @@ def case_item_parts(code):
     return match.group(1), match.group(2)
 
 
+def operand_parts(old_code, new_code):
+    """The one constant in which old and new differ, with the text around it."""
+    start = 0
+    while start < min(len(old_code), len(new_code)) and old_code[start] == new_code[start]:
+        start += 1
+    end = 0
+    while end < min(len(old_code), len(new_code)) - start \
+            and old_code[-1 - end] == new_code[-1 - end]:
+        end += 1
+    while start > 0 and re.match(r"[\w']", old_code[start - 1]):
+        start -= 1
+    while end > 0 and re.match(r"[\w']", old_code[-end]):
+        end -= 1
+    constant = r"\d*'[sS]?[bBdDhH]?[0-9a-fA-F_]+"
+    old_token, new_token = old_code[start:len(old_code) - end], new_code[start:len(new_code) - end]
+    if not (re.fullmatch(constant, old_token) and re.fullmatch(constant, new_token)):
+        return None
+    return old_code[:start], old_token, new_token, old_code[len(old_code) - end:]
+
+
 def rewrite(old, new, number):
     """The line that behaves as old, or as new when row number is selected."""
     old_code, _, comment = old.partition("//")
@@ -118,7 +140,14 @@ def rewrite(old, new, number):
         text = f"({chosen}) ? ({new_parts[0]}) : ({old_parts[0]}):{old_parts[1]}"
         return text + (" " + comment if comment else "")
 
-    raise ValueError("old and new differ outside one condition, right-hand side or case label")
+    # a constant inside a statement that spans lines
+    parts = operand_parts(old_code, new_code)
+    if parts:
+        text = f"{parts[0]}(({chosen}) ? ({parts[2]}) : ({parts[1]})){parts[3]}"
+        return text + (" " + comment if comment else "")
+
+    raise ValueError("old and new differ outside one condition, right-hand side, case label "
+                     "or constant")
 
 
 def locate(lines, old, drawn):
@@ -188,8 +217,9 @@ def plant(tree, rows):
         with open(full, "w") as handle:
             handle.write("\n".join(lines))
 
-    with open(os.path.join(tree, PACKAGE_FILE), "a") as handle:
-        handle.write(PACKAGE)
+    for path in (PACKAGE_FILE, DEMOD_PACKAGE_FILE):
+        with open(os.path.join(tree, path), "a") as handle:
+            handle.write(PACKAGE)
     return results
 
 

@@ -4,14 +4,16 @@
 #
 # Every row is planted by plant.py in one copy of the repository under the
 # build folder, behind the run-time selector +MUTANT=ID. The copy is built
-# once per testbench and variant (cn-gf32, cn-gf64, top-gf32, top-gf64). Each
+# once per testbench and variant (cn-gf32, cn-gf64, top-gf32, top-gf64), and
+# once per demodulator unit testbench that a row names (dm-ctrl, dm-out...). Each
 # build lists the rows whose lines it elaborates, each row's test runs on every
 # such build of its testbench, and the row is killed when its test fails on
 # one of them. The same tests run first without a selector and must pass. A
 # row whose note claims equivalence is proved again by prove.sh.
 #
 # Environment: MUT_BUILD (build folder), MUT_JOBS (runs at once), TB_JOBS
-# (compile jobs of a build), MUT_BUILDS (builds to make, all four unless given),
+# (compile jobs of a build), MUT_BUILDS (builds to make, the decoder's four and
+# the demodulator's named by the table unless given),
 # MUT_BUILD_LIMIT and MUT_RUN_LIMIT (wall-clock
 # seconds), MUT_SEED, MUT_RECORD=0 to leave the table alone, PYTHON_ENV (the
 # project's Python environment, build/venv unless given).
@@ -30,7 +32,7 @@ cn_seed=7
 record=${MUT_RECORD:-1}
 python_env=${PYTHON_ENV:-$root/build/venv}
 python=$python_env/bin/python
-read -r -a builds <<<"${MUT_BUILDS:-cn-gf32 cn-gf64 top-gf32 top-gf64}"
+dm_seeds=(front:3 detect:3 timing:3 carrier:3 corr:11 decide:11 out:11 ctrl:5)
 
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
@@ -46,12 +48,29 @@ if [[ ! -x "$python" ]]; then
   echo "run.sh: no Python environment in $python_env, make python-env makes it" >&2
   exit 2
 fi
+if [[ -z "${MUT_BUILDS:-}" ]]; then
+  dm_builds=$("$python" "$here/table.py" dm-builds) || exit 2
+  MUT_BUILDS="cn-gf32 cn-gf64 top-gf32 top-gf64 $dm_builds"
+fi
+read -r -a builds <<<"$MUT_BUILDS"
 
 binary_of() {
   case "$1" in
     top-*) echo "$build/top/tb/${1#top-}/obj/Vfk_tb" ;;
     cn-*) echo "$build/cn/${1#cn-}/obj/Vfk_cn_unit_tb" ;;
+    dm-front | dm-detect | dm-timing | dm-carrier) echo "$build/dm/front/${1#dm-}/obj/Vtb" ;;
+    dm-corr | dm-decide | dm-out) echo "$build/dm/unit/${1#dm-}/obj/Vfk_dm_tb" ;;
+    dm-ctrl) echo "$build/dm/ctrl/obj/Vfk_dm_ctrl_tb" ;;
   esac
+}
+
+# the seed of each demodulator unit testbench is that of its make target
+dm_seed() {
+  local entry
+  for entry in "${dm_seeds[@]}"; do
+    [[ "${entry%%:*}" == "${1#dm-}" ]] && echo "${entry#*:}" && return
+  done
+  echo 1
 }
 
 # sub-makes take only the variables given here
@@ -90,7 +109,25 @@ run_job() {
         "${selector[@]}" >"$log" 2>&1)
       rc=$?
       ;;
+    dm-*)
+      local folder=$build/runs/$id-$name
+      local unit_seed
+      unit_seed=$(dm_seed "$name")
+      mkdir -p "$folder"
+      (cd "$folder" && timeout "$run_limit" "$(binary_of "$name")" +seed=$unit_seed \
+        +verilator+rand+reset+2 +verilator+seed+$unit_seed +verilator+quiet \
+        "${selector[@]}" >"$log" 2>&1)
+      rc=$?
+      ;;
   esac
+
+  # the demodulator's testbenches end with their own verdict lines
+  local fail_pattern="^TEST $test FAILED|^ERROR |^FAIL |passed, [1-9][0-9]* failed\$|Assertion failed"
+  local pass_pattern="^TEST $test PASSED\$|^[0-9]+ passed, 0 failed\$"
+  if [[ "$name" == dm-* ]]; then
+    fail_pattern="$fail_pattern|^fk_dm_[a-z]+_tb: (FAIL|mismatch|watchdog)"
+    pass_pattern="$pass_pattern|^fk_dm_[a-z]+_tb: PASS(ED)?\$"
+  fi
 
   # a failure printed by the testbench, a checker or the watchdog is a kill
   if [[ $rc -eq 124 ]]; then
@@ -103,10 +140,10 @@ run_job() {
     status=error
     evidence="the selector reached no line of this build"
   else
-    evidence=$(grep -m 1 -E "^TEST $test FAILED|^ERROR |^FAIL |passed, [1-9][0-9]* failed$|Assertion failed" "$log")
+    evidence=$(grep -m 1 -E "$fail_pattern" "$log")
     if [[ -n "$evidence" ]]; then
       status=killed
-    elif [[ $rc -eq 0 ]] && grep -qE "^TEST $test PASSED$|^[0-9]+ passed, 0 failed$" "$log"; then
+    elif [[ $rc -eq 0 ]] && grep -qE "$pass_pattern" "$log"; then
       status=survived
     else
       status=error
@@ -124,6 +161,10 @@ run_job() {
 # than -O2 on the testbench's test program, a single coroutine of some 100,000
 # lines. The tests then run about a tenth slower. At -O0 they ran seven times
 # slower.
+#
+# A planted line can draw a width warning that the product line does not (a
+# sized constant under the selector's ?:), so warnings do not stop the
+# demodulator's builds.
 build_one() {
   local name=$1
   local log=$build/logs/build-$1.log
@@ -136,6 +177,24 @@ build_one() {
     cn-*)
       submake "$build_limit" -f dv/unit/cn/cn.mk CN_BUILD="$build/cn" CN_JOBS="$tb_jobs" \
         "$(binary_of "$name")" >"$log" 2>&1
+      ;;
+    dm-front | dm-detect | dm-timing | dm-carrier)
+      submake "$build_limit" -f dv/unit/dm/dm_front.mk DM_FRONT_BUILD="$build/dm/front" \
+        DM_FRONT_VERILATOR="verilator -Wno-fatal" DM_FRONT_JOBS="$tb_jobs" \
+        "$(binary_of "$name")" >"$log" 2>&1
+      ;;
+    dm-corr | dm-decide | dm-out)
+      submake "$build_limit" -f dv/unit/dm/dm_unit.mk DM_UNIT_BUILD="$build/dm/unit" \
+        DM_UNIT_VERILATOR="verilator -Wno-fatal" DM_UNIT_JOBS="$tb_jobs" \
+        "$(binary_of "$name")" >"$log" 2>&1
+      ;;
+    dm-ctrl)
+      submake "$build_limit" -f dv/unit/dm/dm_ctrl.mk DM_CTRL_BUILD="$build/dm/ctrl" \
+        DM_CTRL_JOBS="$tb_jobs" "$(binary_of "$name")" >"$log" 2>&1
+      ;;
+    *)
+      echo "run.sh: no build $name" >"$log"
+      false
       ;;
   esac
   local rc=$?
@@ -179,16 +238,20 @@ while :; do
   mkdir -p "$tree"
   rsync -rlpc --delete "$stage.planted/" "$tree/"
 
-  # builds side by side, the CN builds one after the other as they share their model objects
+  # builds side by side, the CN builds one after the other as they share their model
+  # objects, and so do the demodulator's
   rm -f "$build"/logs/build-*.rc
   cn_builds=()
+  dm_builds=()
   for name in "${builds[@]}"; do
     case "$name" in
       cn-*) cn_builds+=("$name") ;;
+      dm-*) dm_builds+=("$name") ;;
       *) build_one "$name" & ;;
     esac
   done
   (for name in "${cn_builds[@]}"; do build_one "$name"; done) &
+  (for name in "${dm_builds[@]}"; do build_one "$name"; done) &
   wait
   failed=""
   for name in "${builds[@]}"; do
@@ -217,7 +280,7 @@ for name in "${builds[@]}"; do
   case "$name" in
     top-*) (cd "$build" && timeout 300 "$binary" +MUTANT_SITES +TEST=smoke +CYCLES=1 \
       +CODES="$tree/dv/tests/cases/${name#top-}" +OUTDIR="$build/logs" >"$build/logs/sites-$name.log" 2>&1) ;;
-    cn-*) (cd "$build" && timeout 300 "$binary" +MUTANT_SITES +verilator+quiet \
+    cn-* | dm-*) (cd "$build" && timeout 300 "$binary" +MUTANT_SITES +verilator+quiet \
       >"$build/logs/sites-$name.log" 2>&1) ;;
   esac
   grep -oE '^MUTANT SITE m[0-9]+' "$build/logs/sites-$name.log" | cut -d' ' -f3 | sort -u \

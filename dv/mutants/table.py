@@ -47,7 +47,25 @@ def write_table(rows):
 
 
 def kind_of(row):
+    if row["test"].startswith("dm-"):
+        return "dm"
     return "cn" if row["test"] == "test-cn" else "top"
+
+
+# a demodulator row runs on the build of its own unit testbench alone
+def own_builds(row, names):
+    if kind_of(row) == "dm":
+        return [name for name in names if name == row["test"]]
+    return [name for name in names if name.startswith(kind_of(row) + "-")]
+
+
+# the waiver limit holds for each block's rows
+def block_of(row):
+    return "demodulator" if kind_of(row) == "dm" else "decoder"
+
+
+def command_dm_builds(args):
+    print(" ".join(sorted({row["test"] for row in read_table() if kind_of(row) == "dm"})))
 
 
 def read_tsv(path, width):
@@ -80,8 +98,8 @@ def command_jobs(args):
     for row in read_table():
         if planted.get(row["id"], ["", ""])[1] != "planted":
             continue
-        for name in args.builds:
-            if name.startswith(kind_of(row) + "-") and row["id"] in sites[name]:
+        for name in own_builds(row, args.builds):
+            if row["id"] in sites[name]:
                 if f"none {name} {row['test']}" not in baseline:
                     baseline.append(f"none {name} {row['test']}")
                 runs.append(f"{row['id']} {name} {row['test']}")
@@ -114,7 +132,7 @@ def verdict(row, planted, failed, sites, results, names):
         return "error", "", "the row was not planted"
     if cells[1] != "planted":
         return cells[1].replace("line-gone", "line gone"), "", cells[3]
-    own = [name for name in names if name.startswith(kind_of(row) + "-")]
+    own = own_builds(row, names)
     broken = [name for name in own if name in failed]
     if broken:
         return "no-build", "", "the builds " + " ".join(broken) + " failed"
@@ -156,15 +174,16 @@ def command_summary(args):
                for ident, (status, evidence) in sorted(results.items())
                if ident[0] == "none" and status != "pass"]
     counts = {}
-    waived = 0
+    waived = {}
     rows = read_table()
     for row in rows:
-        if kind_of(row) not in kinds:
+        if kind_of(row) not in kinds or not own_builds(row, args.builds):
             continue
         status, detail, evidence = verdict(row, planted, failed, sites, results, args.builds)
         counts[status] = counts.get(status, 0) + 1
         note = row["note"]
-        waived += note.startswith("waived:")
+        if note.startswith("waived:"):
+            waived[block_of(row)] = waived.get(block_of(row), 0) + 1
         print(f"mutants: {row['id']} {row['test']} {status} ({detail or 'not run'}) "
               f"{evidence}".rstrip())
         if note.startswith("equivalent:"):
@@ -185,8 +204,9 @@ def command_summary(args):
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
     if not counts.get("killed"):
         failing.append("no row was killed")
-    if waived > 2:
-        failing.append(f"{waived} rows waived, at most 2 are allowed")
+    for block, count in sorted(waived.items()):
+        if count > 2:
+            failing.append(f"{count} rows of the {block} waived, at most 2 are allowed")
     for line in failing:
         print(f"mutants: FAIL {line}")
     sys.exit(1 if failing else 0)
@@ -202,12 +222,13 @@ def main():
     culprits.add_argument("plant")
     culprits.add_argument("logs", nargs="*")
     sub.add_parser("equivalent")
+    sub.add_parser("dm-builds")
     summary = sub.add_parser("summary")
     summary.add_argument("dir")
     summary.add_argument("builds", nargs="+")
     summary.add_argument("--record", action="store_true", help="write status and builds")
     args = parser.parse_args()
-    globals()["command_" + args.command](args)
+    globals()["command_" + args.command.replace("-", "_")](args)
 
 
 if __name__ == "__main__":
