@@ -347,10 +347,30 @@ from the terminating layer. The run took about two minutes with three jobs.
 Mutants
 -------
 
-``make mutants`` plants the thirty faults of ``dv/mutants/table.rst`` in one
-copy of the design per testbench and variant, behind a run-time selector, and
-runs each against its test. The table gives each row's result, the two rows
-proved equivalent with eqy, and the two waived rows with their reasons.
+``make mutants`` plants the faults of ``dv/mutants/table.rst`` in one copy of
+the design, behind a run-time selector, and runs each against its test. The
+decoder's thirty rows run on the check-node unit testbench and the top-level
+testbench of each variant. The demodulator's thirty rows, m39 to m68, run on
+the unit testbench of their own unit, which compares the unit with the C
+model. No row was drawn from the correlator, so its testbench is not built.
+The table gives each row's result, the two decoder rows proved
+equivalent with eqy, and the waived rows with their reasons, two of each
+block.
+
+Of the demodulator's rows, 23 failed their unit test as it stood. Five more
+failed after checks were added for them: idle outputs in and after reset in
+the timing, decision and control units, changing fields on the carrier loop
+error while it is not valid, and timing starts right after a restart, whose
+first strobes read interpolator samples from before it. Rows m49 and m62 are
+waived. Each changes the reset value of a register that, by reading of the
+code, no port shows before it is written. No equivalence proof was tried for
+them.
+
+With two jobs, the demodulator's seven builds took 5 to 7.5 minutes one
+after the other and its 37 runs 40 seconds (``make mutants`` with
+``MUT_BUILDS`` naming the seven builds, ``MUT_JOBS=2`` and ``TB_JOBS=2``). In
+a full run they are built beside the decoder's builds. The full run has not
+been timed with them.
 
 Netlists
 --------
