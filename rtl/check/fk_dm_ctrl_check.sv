@@ -22,8 +22,14 @@ module fk_dm_ctrl_check
     input dm_burst_cfg_t                  config_q,
     input dm_burst_cfg_t                  regs_config,
     input logic          [    REPS_W-1:0] det_reps,
-    input logic          [  THRESH_W-1:0] thresh
+    input logic          [  THRESH_W-1:0] thresh,
+    input logic                           last_chip
 );
+
+  localparam int unsigned SYMBOLS_W = PRE_REPS_W + BURST_SYMS_W + 1;
+
+  typedef logic [SYMBOLS_W-1:0] symbols_t;
+
 
   default clocking cb @(posedge clk);
   endclocking
@@ -108,6 +114,34 @@ module fk_dm_ctrl_check
   a_config_held :
   assert property (!detection |=> $stable(config_q));
 
+  a_config_of_detection :
+  assert property (detection |=> config_q == $past(regs_config));
+
+  // back to SEARCH or IDLE by the last chip of symbol N - 1, or of repetition R + 2 when the
+  // burst never reaches PAYLOAD
+  logic searching;
+  symbols_t symbols;
+
+  assign searching = state_q inside {STATE_IDLE, STATE_SEARCH};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      symbols <= '0;
+    end else if (detection) begin
+      symbols <= '0;
+    end else if (in_burst && last_chip) begin
+      symbols <= symbols + 1'b1;
+    end
+  end
+
+  a_burst_ends :
+  assert property (!searching |-> symbols < symbols_t'(config_q.pre_reps) + symbols_t'(2) +
+                   symbols_t'(config_q.burst_syms));
+
+  a_false_detection_ends :
+  assert property (!searching && state_q != STATE_PAYLOAD |->
+                   symbols < symbols_t'(config_q.pre_reps) + symbols_t'(3));
+
 endmodule
 
 bind fk_dm_ctrl fk_dm_ctrl_check u_dm_ctrl_check (
@@ -132,5 +166,6 @@ bind fk_dm_ctrl fk_dm_ctrl_check u_dm_ctrl_check (
     .config_q       (config_q),
     .regs_config    (regs_config),
     .det_reps       (ctrl_detect_det_reps),
-    .thresh         (ctrl_detect_thresh)
+    .thresh         (ctrl_detect_thresh),
+    .last_chip      (last_chip)
 );
