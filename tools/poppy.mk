@@ -95,3 +95,43 @@ gls: $(GLS_SYNTH_DIR)/summary.txt
 	  echo "FAIL reset from X: no control-output count in $$log"; status=1; \
 	fi; \
 	exit $$status
+
+# event-driven runs of the demodulator's output and control unit testbenches with their
+# bound checkers
+SIM_EVENT_DM_UNITS ?= out ctrl
+SIM_EVENT_DM_SEED ?= 11
+SIM_EVENT_DM_DIR = $(BUILD)/sim-event/dm
+SIM_EVENT_DM_SOURCES_out = rtl/fk_dm_pkg.sv rtl/wrap/fk_ram_1r1w.sv rtl/fk_dm_out.sv \
+  rtl/check/fk_dm_out_check.sv dv/unit/dm/fk_dm_out_tb.sv dv/unit/dm/fk_dm_out_dpi.c
+SIM_EVENT_DM_SOURCES_ctrl = rtl/fk_dm_pkg.sv rtl/fk_event_counter.sv rtl/fk_dm_regs.sv \
+  rtl/fk_dm_ctrl.sv rtl/check/fk_dm_ctrl_check.sv dv/unit/dm/fk_dm_ctrl_tb.sv
+SIM_EVENT_DM_PASSED_out = ^[0-9]* passed, 0 failed$$
+SIM_EVENT_DM_PASSED_ctrl = ^fk_dm_ctrl_tb: PASSED$$
+SIM_EVENT_DM_FLAGS = --timescale 1ns/1ps --seed $(SIM_EVENT_DM_SEED) --threads 1 --build-threads 1 \
+  -Imodel
+
+.PHONY: sim-event-dm
+
+sim-event-dm:
+	@mkdir -p $(SIM_EVENT_DM_DIR)
+	@status=0; passed=0; failed=0; \
+	for unit in $(SIM_EVENT_DM_UNITS); do \
+	  log=$(SIM_EVENT_DM_DIR)/$$unit.log; \
+	  case $$unit in \
+	    out) sources="$(SIM_EVENT_DM_SOURCES_out)"; pattern='$(SIM_EVENT_DM_PASSED_out)';; \
+	    ctrl) sources="$(SIM_EVENT_DM_SOURCES_ctrl)"; pattern='$(SIM_EVENT_DM_PASSED_ctrl)';; \
+	    *) echo "FAIL $$unit: no sources listed"; failed=$$((failed + 1)); status=1; continue;; \
+	  esac; \
+	  poppy sim $(SIM_EVENT_DM_FLAGS) --top fk_dm_$${unit}_tb \
+	    --cache $(SIM_EVENT_DM_DIR)/cache-$$unit $$sources +seed=$(SIM_EVENT_DM_SEED) \
+	    > $$log 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "$$pattern" $$log && ! grep -q "^ERROR" $$log; then \
+	    echo "PASS fk_dm_$$unit"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL fk_dm_$$unit (exit $$rc, log $$log)"; grep -m 10 "^ERROR" -A 1 $$log; \
+	    failed=$$((failed + 1)); status=1; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	exit $$status
