@@ -311,10 +311,14 @@ simulator split that array.
 Formal proofs
 -------------
 
-``make formal`` proves four properties with SymbiYosys on a small
-configuration (``formal/fk_cfg_formal_pkg.sv``: GF(8), Z = 5, four lanes, two
-block rows, the gf32 stage constants). Each is also a concurrent assertion in
-a bound checker, which the Verilator tests and ``make sim-event`` run.
+``make formal`` proves properties of both blocks with SymbiYosys, each at one
+small size. Each property is also a concurrent assertion in a bound checker,
+which the Verilator tests run. ``make sim-event`` runs the decoder's checkers
+in the event-driven simulator and ``make sim-event-dm`` those of the
+demodulator's output and control units.
+
+The decoder's proofs use ``formal/fk_cfg_formal_pkg.sv``: GF(8), Z = 5, four
+lanes, two block rows and the gf32 stage constants.
 
 .. list-table::
    :header-rows: 1
@@ -338,11 +342,111 @@ a bound checker, which the Verilator tests and ``make sim-event`` run.
      - ``formal/output.sby``, ``fk_out_order_check.sv``
      - abc pdr, unbounded
 
+The demodulator's proofs use a copy of ``rtl/fk_dm_pkg.sv`` that
+``formal/formal.mk`` writes into the build folder with these values changed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value in the block
+     - Formal size
+   * - ROWS (beats of 3 words)
+     - 64
+     - 16
+   * - BUFFER_BEATS, SLOT_WORDS
+     - 16, 16
+     - 4, 4
+   * - CHIPS
+     - 64
+     - 4
+   * - BURST_SYMS_MAX, BURST_SYMS_W
+     - 1008, 10
+     - 6, 3
+   * - REPS_SLACK
+     - 10
+     - 1
+   * - Reset values of PRE_REPS, DET_REPS, PULL_REPS, AMP_REPS
+     - 32, 8, 6, 8
+     - 5, 1, 1, 1
+
+The output harness gives the unit a symbol's c7 at least 22 cycles after the
+previous one (c16 and two beat writes, where the block's schedule gives 127),
+payload symbols 0 to N - 1 of a burst with one code slot, no other symbol
+while a burst is open, and a sink with any ready pattern. The harness keeps
+its own pending count from the commits at c16, the stand-in writes and the
+accepted beats. The interface chapter counts a beat from the start of its
+write, which differs only for a beat waiting behind a stand-in write, for at
+most BEAT_WORDS cycles, and no later symbol reaches c16 in that time. The control harness drives APB by its
+protocol, chip strobes only outside IDLE and SEARCH with the chips in turn
+from 0 at the detection, and one marker sign for each MARKER symbol before the
+next symbol's last chip. The signal test result may come at any time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness and checker
+     - Proof
+   * - A written beat picked at random leaves after exactly the beats written
+       before it, with the data, tlast and tuser it was written with, at its
+       symbol index in the frame. tlast is set on symbol N - 1 and on the
+       stand-in, so every frame ends after N beats or, after an overflow of
+       symbol a > 0, after a + 1
+     - ``formal/dm_out.sby``, ``fk_dm_out_check.sv``
+     - k-induction, depth 8
+   * - A symbol overflows exactly when the truncation rule says so (16
+       pending, here 4, or a stand-in owed, and not already dropping), once a
+       burst. The stand-in (metrics 20, tlast, the burst's code slot) is
+       written only when owed and at most BEAT_WORDS + 1 cycles after fewer
+       than BUFFER_BEATS beats are pending, including for an overflow on the
+       last symbol
+     - ``formal/dm_out.sby``, ``fk_dm_out_check.sv``
+     - k-induction, depth 8
+   * - No beat is accepted unless one is pending, ``m_axis_tvalid`` stays high
+       and the beat unchanged while refused, and no beat is offered while the
+       ports are closed
+     - ``formal/dm_out.sby``, ``fk_dm_out_check.sv``
+     - k-induction, depth 8
+   * - Outside IDLE and SEARCH the block has seen fewer than CHIPS x (R + 2 +
+       N) chip strobes since the detection, and fewer than CHIPS x (R + 3)
+       unless it is in PAYLOAD. A false detection ends within CHIPS strobes
+       of the decision. The checker counts the same bounds in repetitions
+     - ``formal/dm_ctrl.sby``, ``fk_dm_ctrl_check.sv``
+     - k-induction, depth 6
+   * - The configuration of a burst is the register values of the detection
+       cycle, held to the end of the burst
+     - ``formal/dm_ctrl.sby``, ``fk_dm_ctrl_check.sv``
+     - k-induction, depth 6
+
+Both demodulator proofs are closed by invariants in their harnesses (the
+buffer's occupancy and slot order, the place of every beat's tlast and
+tuser, the words of the picked beat in the RAM, and the repetition counts of
+each control state), which are proved with them. Each job also has covers: a
+full buffer draining, a stand-in for a burst's last symbol and one that cuts
+a burst short, and a burst that ends after its payload, by the marker
+time-out and by the signal test. The output covers run with zero
+correlations and symbols at the fastest pace, and the control covers with
+only CTRL.ENABLE written.
+
 The target fails on any result other than a pass, including an undecided
 proof, and on a cover that is not reached. The ingest proof compares the
 stored symbol with the store's write port, not with ``s_axis_tdata``, and no
 proof covers the gf64 metric store. The latency proof covers the output side
-from the terminating layer. The run took about two minutes with three jobs.
+from the terminating layer. The demodulator's output proof does not show
+that a pending beat is ever offered (no liveness), covers no reset after the
+first cycle, and takes the symbol information from the harness, not from the
+control. The metric scaling in front of the buffer is compared with the
+model by the unit testbench only.
+
+One ``make formal`` run on one core took 325 s: 195 s for the decoder's
+output proof, 26 s for its other five runs, and 101 s for the
+demodulator's (output proof 16 s and covers 31 s, control proof 5 s and
+covers 48 s).
+
+``make sim-event-dm`` with SEED = 11 passed both testbenches with every
+checker assertion held: the output unit's 1,448 checks (658 beats, 13
+overflows, 8 stand-ins) and the control unit's 810 checks.
 
 Mutants
 -------
