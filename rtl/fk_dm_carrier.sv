@@ -200,6 +200,8 @@ module fk_dm_carrier
     end
   end
 
+  // A restart leaves these bits alone. The only chips in flight at a restart
+  // are the last ones of the burst that just ended, and its beat must leave.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s11 <= 1'b0;
@@ -207,10 +209,10 @@ module fk_dm_carrier
       valid_s13 <= 1'b0;
       valid_s14 <= 1'b0;
     end else begin
-      valid_s11 <= strobe_s10 && !restart;
-      valid_s12 <= valid_s11 && !restart;
-      valid_s13 <= valid_s12 && !restart;
-      valid_s14 <= valid_s13 && !restart;
+      valid_s11 <= strobe_s10;
+      valid_s12 <= valid_s11;
+      valid_s13 <= valid_s12;
+      valid_s14 <= valid_s13;
     end
   end
 

@@ -3,6 +3,7 @@ module fk_dm_carrier_check
 (
     input logic clk,
     input logic rst_n,
+    input logic restart,
     input logic strobe_s10,
     input logic last_chip_s10,
     input logic update_valid_q,
@@ -23,6 +24,10 @@ module fk_dm_carrier_check
   a_error_not_at_boundary :
   assert property (disable iff (!rst_n) error_valid |-> !(strobe_s10 && last_chip_s10));
 
+  // the pipeline keeps its chips through a restart, so none may enter with it
+  a_restart_no_strobe :
+  assert property (disable iff (!rst_n) restart |-> !strobe_s10);
+
   a_acquire_alone :
   assert property (disable iff (!rst_n) acquire_valid |-> !strobe_s10 && !error_valid);
 
@@ -31,6 +36,7 @@ endmodule
 bind fk_dm_carrier fk_dm_carrier_check u_dm_carrier_check (
     .clk           (clk),
     .rst_n         (rst_n),
+    .restart       (restart),
     .strobe_s10    (strobe_s10),
     .last_chip_s10 (last_chip_s10),
     .update_valid_q(update_valid_q),
