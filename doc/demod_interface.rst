@@ -368,6 +368,9 @@ and including the cycle of the write, sample numbering restarts (see Input
 stream), and the detector takes K_det from DET_REPS, which then stays fixed
 until ENABLE is cleared. No filtered sample comes out for the first 7 samples,
 and the detector takes no detection before filtered sample 128 (K_det + 1).
+The restart never reaches a burst that has already ended. When the write
+follows a burst that ended in IDLE, that burst's last beat still leaves with
+``tlast`` at its latency T (see Latency).
 Writing 1 while ENABLE is set changes nothing. Clearing ENABLE in SEARCH
 returns the block to IDLE at once, and a burst that was already detected runs
 to its end.
@@ -393,6 +396,11 @@ Where requests meet
        goes to IDLE.
    * - CTRL.ENABLE set while a burst runs on after it was cleared
      - Refused. The write can be repeated once STATUS.STATE reads IDLE.
+   * - CTRL.ENABLE set after a burst ended in IDLE
+     - Accepted from the cycle after the one in which the burst's last chip
+       ended it, the first cycle in which STATUS.STATE reads IDLE. The block
+       restarts at the end of the access phase, and the burst's last beat is
+       emitted as if the write had not been made.
    * - DET_REPS written while CTRL.ENABLE is set
      - Refused, whatever the state.
    * - A write to PRE_REPS, DET_REPS, PULL_REPS or AMP_REPS

@@ -131,6 +131,16 @@ A restart (CTRL.ENABLE set) clears the filter and correlator delay lines, the
 energy sums and the sample counters in one cycle. The next seven accepted
 samples only fill the filter, and the eighth gives filtered sample 0.
 
+A restart drops the samples and strobes in flight in the front end, the
+detector and the timing unit. The carrier pipeline, the correlator, the
+decision unit and the output unit do not take it. The control accepts a
+restart only in IDLE, and after a burst the state reads IDLE from the cycle
+after the one in which the last strobe (chip 63 in cycle 10) ended the burst.
+The timing unit stops at that strobe, so a restart finds it empty, while the
+carrier can still hold chip 63 in cycles 11 to 13. Those chips reach the fill
+buffer, and the burst's last symbol is processed and emitted as when ENABLE
+stays set.
+
 Preamble detector
 -----------------
 
@@ -451,9 +461,9 @@ change only between bursts or on an APB write.
      - Meaning
    * - ``ctrl_all_restart``
      - logic
-     - ctrl, front, detect, timing
+     - ctrl, front, detect, timing, carrier
      - CTRL.ENABLE set from IDLE. Clears the delay lines and the sample
-       numbering.
+       numbering, and the carrier's pending loop update.
    * - ``front_all_sample_s5``
      - ``dm_sample_t``
      - front, detect and timing
