@@ -6,3 +6,4 @@ rtl/check/fk_dm_carrier_check.sv
 rtl/check/fk_dm_corr_check.sv
 rtl/check/fk_dm_decide_check.sv
 rtl/check/fk_dm_out_check.sv
+rtl/check/fk_demod_check.sv
