@@ -1,65 +1,43 @@
-/* The model's source is included, so the shim links on its own. It generates the
-   input of the smoke run, runs the model on every sample the testbench sends and
-   hands back each payload beat the model emits. */
+/* The model's source is included, so the shim links on its own. */
 #include "fk_dm_model.c"
 #include "fk_dm_wave.c"
 
-#define DMT_SAMPLES_CAP 400000
+#define DMT_WAVE_CAP 600000
 
 static fk_dm_t *dmt;
-static fk_dm_config_t dmt_cfg;
-static int16_t dmt_in_i[DMT_SAMPLES_CAP];
-static int16_t dmt_in_q[DMT_SAMPLES_CAP];
-static int dmt_count;
+static fk_dm_config_t dmt_regs;
+static int16_t dmt_wave_i[DMT_WAVE_CAP];
+static int16_t dmt_wave_q[DMT_WAVE_CAP];
+static int dmt_wave_len;
 
-void dmt_begin(int burst_syms, int code_slot) {
-  fk_dm_default_config(&dmt_cfg);
-  dmt_cfg.burst_syms = burst_syms;
-  dmt_cfg.code_slot = code_slot;
-  if (!dmt) dmt = fk_dm_new(&dmt_cfg);
-  fk_dm_restart(dmt, &dmt_cfg);
-  dmt_count = 0;
+static uint64_t dmt_mix(uint64_t *state) {
+  uint64_t x = (*state += 0x9e3779b97f4a7c15ULL);
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
+  return x ^ (x >> 31);
 }
 
-/* appends count samples holding one burst of random payload symbols */
-int dmt_add(int seed, double ecn0_db, double freq, double ppm, double start, double level,
-            int symbols, int count) {
-  if (dmt_count + count > DMT_SAMPLES_CAP || symbols <= 0) return 0;
-  int *data = malloc(sizeof(int) * symbols);
-  if (!data) return 0;
-  uint64_t state = (uint64_t)seed * 0x9e3779b97f4a7c15ULL + 1;
-  for (int j = 0; j < symbols; j++) {
-    state ^= state >> 12;
-    state ^= state << 25;
-    state ^= state >> 27;
-    data[j] = (int)((state * 0x2545f4914f6cdd1dULL) >> 58);
-  }
-  fk_dm_wave_t wave = {0};
-  wave.ecn0_db = ecn0_db;
-  wave.freq = freq;
-  wave.phase = 0.37 * seed;
-  wave.ppm = ppm;
-  wave.start = start;
-  wave.level = level;
-  wave.reps = (int)dmt_cfg.pre_reps;
-  wave.symbols = symbols;
-  wave.data = data;
-  wave.seed = (uint64_t)seed;
-  fk_dm_wave_samples(&wave, count, dmt_in_i + dmt_count, dmt_in_q + dmt_count);
-  dmt_count += count;
-  free(data);
-  return 1;
+/* model state after reset: default registers, nothing taken yet */
+void dmt_model_reset(void) {
+  fk_dm_default_config(&dmt_regs);
+  if (!dmt) dmt = fk_dm_new(&dmt_regs);
+  fk_dm_restart(dmt, &dmt_regs);
 }
 
-int dmt_count_samples(void) { return dmt_count; }
+/* CTRL.ENABLE set from IDLE */
+void dmt_model_restart(void) { fk_dm_restart(dmt, &dmt_regs); }
 
-/* sample k into the model; 1 when the model emitted a beat with it */
-int dmt_step(int k, int *in_i, int *in_q) {
-  *in_i = dmt_in_i[k];
-  *in_q = dmt_in_q[k];
-  int events = fk_dm_sample(dmt, *in_i, *in_q);
-  return (events & FK_DM_EV_SYMBOL) && fk_dm_symbol_field(dmt, FK_DM_SYM_BEAT, 0) ? 1 : 0;
+/* register write the block took; the model samples it at the next detection */
+void dmt_model_config(int field, int value) {
+  fk_dm_config_set(&dmt_regs, field, value);
+  fk_dm_configure(dmt, &dmt_regs);
 }
+
+int dmt_model_step(int in_i, int in_q) { return fk_dm_sample(dmt, in_i, in_q); }
+
+int dmt_model_state(void) { return fk_dm_state(dmt); }
+
+long long dmt_model_samples(void) { return (long long)fk_dm_samples(dmt); }
 
 long long dmt_symbol(int field, int index) {
   return (long long)fk_dm_symbol_field(dmt, field, index);
@@ -67,13 +45,84 @@ long long dmt_symbol(int field, int index) {
 
 long long dmt_burst(int field) { return (long long)fk_dm_burst_field(dmt, field); }
 
-long long dmt_counter(int which) {
-  fk_dm_counters_t c;
-  fk_dm_counters(dmt, &c);
-  switch (which) {
-    case 0: return (long long)c.detects;
-    case 1: return (long long)c.false_detects;
-    case 2: return (long long)c.bursts;
-    default: return -1;
+void dmt_wave_clear(void) { dmt_wave_len = 0; }
+
+int dmt_wave_length(void) { return dmt_wave_len; }
+
+/* count samples holding one burst of random payload symbols after start samples */
+int dmt_wave_burst(int seed, double ecn0_db, double freq, double phase, double ppm, double start,
+                   double level, int reps, int symbols, int count) {
+  if (count <= 0 || dmt_wave_len + count > DMT_WAVE_CAP || symbols <= 0) return 0;
+  int *data = malloc(sizeof(int) * symbols);
+  if (!data) return 0;
+  uint64_t state = (uint64_t)seed * 7919u + 13u;
+  for (int j = 0; j < symbols; j++) data[j] = (int)(dmt_mix(&state) >> 58);
+  fk_dm_wave_t wave = {0};
+  wave.ecn0_db = ecn0_db;
+  wave.no_noise = ecn0_db > 90.0;
+  wave.freq = freq;
+  wave.phase = phase;
+  wave.ppm = ppm;
+  wave.start = start;
+  wave.level = level;
+  wave.reps = reps;
+  wave.symbols = symbols;
+  wave.data = data;
+  wave.seed = (uint64_t)seed;
+  fk_dm_wave_samples(&wave, count, dmt_wave_i + dmt_wave_len, dmt_wave_q + dmt_wave_len);
+  dmt_wave_len += count;
+  free(data);
+  return 1;
+}
+
+/* samples of one burst, preamble to last payload chip, at the clock offset */
+int dmt_burst_samples(int reps, int symbols, double ppm) {
+  double chips = (double)(reps + 2 + symbols) * FK_DM_CHIPS;
+  return (int)ceil(chips * 2.0 / (1.0 + ppm * 1e-6));
+}
+
+int dmt_wave_noise(int seed, double level, int count) {
+  if (count <= 0 || dmt_wave_len + count > DMT_WAVE_CAP) return 0;
+  fk_dm_wave_t wave = {0};
+  wave.ecn0_db = 0.0;
+  wave.level = level;
+  wave.noise_only = 1;
+  wave.seed = (uint64_t)seed;
+  fk_dm_wave_samples(&wave, count, dmt_wave_i + dmt_wave_len, dmt_wave_q + dmt_wave_len);
+  dmt_wave_len += count;
+  return 1;
+}
+
+void dmt_wave_sample(int k, int *in_i, int *in_q) {
+  if (k < 0 || k >= dmt_wave_len) {
+    *in_i = 0;
+    *in_q = 0;
+    return;
   }
+  *in_i = dmt_wave_i[k];
+  *in_q = dmt_wave_q[k];
+}
+
+/* Runs a copy of the model from its current state over wave samples from..to-1 and returns
+   the first sample whose step gives one of the events, or -1. */
+int dmt_preview(int from, int to, int events) {
+  fk_dm_t *copy = malloc(sizeof(*copy));
+  if (!copy) return -1;
+  *copy = *dmt;
+  int found = -1;
+  for (int k = from; k < to && k < dmt_wave_len; k++) {
+    if (fk_dm_sample(copy, dmt_wave_i[k], dmt_wave_q[k]) & events) {
+      found = k;
+      break;
+    }
+  }
+  free(copy);
+  return found;
+}
+
+/* uniform in [low, high) from the test's seed */
+static uint64_t dmt_rng_state = 1;
+void dmt_rng_seed(int seed) { dmt_rng_state = (uint64_t)seed * 0x2545f4914f6cdd1dULL + 5u; }
+double dmt_uniform(double low, double high) {
+  return low + (high - low) * ((dmt_mix(&dmt_rng_state) >> 11) * (1.0 / 9007199254740992.0));
 }

@@ -1,0 +1,671 @@
+  // bus tasks
+
+  task automatic apb_access(input logic [APB_ADDR_W-1:0] addr, input bit write,
+                            input logic [APB_DATA_W-1:0] data, input logic [3:0] strobes,
+                            output logic [APB_DATA_W-1:0] rdata, output logic error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = addr;
+    pwrite = write;
+    pwdata = data;
+    pstrb = write ? strobes : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    rdata = apb_rdata;
+    error = apb_error;
+  endtask
+
+  task automatic apb_write_expect(input logic [APB_ADDR_W-1:0] addr,
+                                  input logic [APB_DATA_W-1:0] data, input logic [3:0] strobes,
+                                  input bit want_error);
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    apb_access(addr, 1'b1, data, strobes, rdata, error);
+    if (error != want_error) begin
+      fail($sformatf("write of %h to %h with strobes %b: PSLVERR %0d, the rules give %0d", data,
+                     addr, strobes, error, want_error));
+    end
+  endtask
+
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data);
+    apb_write_expect(addr, data, 4'hF, 1'b0);
+  endtask
+
+  task automatic apb_read_expect(input logic [APB_ADDR_W-1:0] addr,
+                                 input logic [APB_DATA_W-1:0] want, input bit want_error,
+                                 input string name);
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    apb_access(addr, 1'b0, '0, 4'h0, rdata, error);
+    if (rdata != want || error != want_error) begin
+      fail($sformatf("%s reads %h with PSLVERR %0d, expected %h and %0d", name, rdata, error,
+                     want, want_error));
+    end
+  endtask
+
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] rdata);
+    logic error;
+    apb_access(addr, 1'b0, '0, 4'h0, rdata, error);
+  endtask
+
+  // stream tasks
+
+  task automatic release_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic configure(int burst_syms, int code_slot);
+    apb_write(ADDR_BURST_SYMS, APB_DATA_W'(burst_syms));
+    apb_write(ADDR_CODE_SLOT, APB_DATA_W'(code_slot));
+  endtask
+
+  task automatic enable();
+    apb_write(ADDR_CTRL, 32'h1);
+    dmt_wave_clear();
+    wave_next = 0;
+  endtask
+
+  // drives count samples of the wave from wave_next in the current valid pattern
+  task automatic feed(int count);
+    int sent;
+    int run;
+    bit on;
+    sent = 0;
+    run = 0;
+    on = 1'b1;
+    while (sent < count && wave_next < dmt_wave_length()) begin
+      bit give;
+      @(negedge clk);
+      case (valid_mode)
+        0: give = 1'b1;
+        1: give = ($urandom % 100) < 30;
+        default: begin
+          if (run == 0) begin
+            on = !on;
+            run = on ? 1 + int'($urandom % 200) : 1 + int'($urandom % 400);
+          end
+          run--;
+          give = on;
+        end
+      endcase
+      if (give) begin
+        int in_i;
+        int in_q;
+        dmt_wave_sample(wave_next, in_i, in_q);
+        s_axis_tdata = '0;
+        s_axis_tdata[IN_I_LSB+:SAMPLE_W] = in_i[SAMPLE_W-1:0];
+        s_axis_tdata[IN_Q_LSB+:SAMPLE_W] = in_q[SAMPLE_W-1:0];
+        // bits outside the two parts are ignored
+        s_axis_tdata[15:12] = 4'($urandom);
+        s_axis_tdata[31:28] = 4'($urandom);
+        drive_index = wave_next;
+      end else begin
+        s_axis_tdata = 32'($urandom);
+        drive_index = -1;
+      end
+      s_axis_tvalid = give;
+      @(posedge clk);
+      if (give && s_axis_tready) begin
+        wave_next++;
+        sent++;
+      end
+    end
+    @(negedge clk);
+    s_axis_tvalid = 1'b0;
+    drive_index = -1;
+  endtask
+
+  task automatic feed_rest();
+    feed(dmt_wave_length() - wave_next);
+  endtask
+
+  // one burst of the current PRE_REPS after lead samples of noise
+  task automatic add_burst(real ecn0_db, real freq, real ppm, real level, int symbols, int lead,
+                           int tail);
+    int count;
+    real start;
+    real phase;
+    count = lead + dmt_burst_samples(int'(regs[4]), symbols, ppm) + tail;
+    start = real'(lead) + dmt_uniform(0.0, 1.0);
+    phase = dmt_uniform(0.0, TWO_PI);
+    if (dmt_wave_burst(int'($urandom), ecn0_db, freq, phase, ppm, start, level, int'(regs[4]),
+                       symbols, count) == 0) begin
+      fail("the waveform does not fit the generator's buffer");
+    end
+    $display("burst: Ec/N0 %.2f dB, frequency %.5f, %.1f ppm, level %.4f, %0d symbols, start %.2f",
+             ecn0_db, freq, ppm, level, symbols, start + dmt_wave_length() - count);
+  endtask
+
+  task automatic add_random_burst(real ecn0_low, int symbols, int lead);
+    add_burst(dmt_uniform(ecn0_low, 10.0), dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0),
+              dmt_uniform(1.0 / 16.0, 1.0 / 4.0), symbols, lead, 40);
+  endtask
+
+  task automatic add_noise(real level, int count);
+    if (dmt_wave_noise(int'($urandom), level, count) == 0) begin
+      fail("the waveform does not fit the generator's buffer");
+    end
+  endtask
+
+  // waits for a sample of the wave to be accepted and returns its cycle
+  task automatic accepted_cycle(int index, output longint accepted);
+    watch_cycle = -1;
+    watch_index = index;
+    while (watch_cycle < 0) @(negedge clk);
+    accepted = watch_cycle;
+  endtask
+
+  // lets the next access phase fall in cycle target; called before target - 1 starts
+  task automatic wait_for_setup(longint target);
+    @(negedge clk);
+    while (cycle < target - 2) @(negedge clk);
+    if (cycle != target - 2) fail($sformatf("stimulus missed cycle %0d", target));
+  endtask
+
+  task automatic drain(int cycles);
+    ready_mode = 0;
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic expect_at_least(string what, int value, int least);
+    if (value < least) fail($sformatf("%s: %0d, at least %0d expected", what, value, least));
+  endtask
+
+  task automatic finish_test();
+    drain(800);
+    if (model_pipe.size() != 0 || beat_writes.size() != 0) fail("the model has work left");
+    if (model_symbols.size() != rtl_symbols.size() || rtl_symbol_open) begin
+      fail($sformatf("%0d model symbols and %0d design symbols left over", model_symbols.size(),
+                     rtl_symbols.size() + int'(rtl_symbol_open)));
+    end
+    if (model_bursts.size() != rtl_bursts.size()) begin
+      fail($sformatf("%0d model bursts and %0d design bursts left over", model_bursts.size(),
+                     rtl_bursts.size()));
+    end
+    if (expected_beats.size() != 0 || stand_in_owed) begin
+      fail($sformatf("%0d beats never left", expected_beats.size() + int'(stand_in_owed)));
+    end
+    if (dut.u_demod_check.beats_waiting() != 0) fail("the port checker has beats left");
+    apb_read_expect(ADDR_DETECTS, APB_DATA_W'(count_detects), 1'b0, "DETECTS");
+    apb_read_expect(ADDR_FALSE_DETECTS, APB_DATA_W'(count_false), 1'b0, "FALSE_DETECTS");
+    apb_read_expect(ADDR_BURSTS, APB_DATA_W'(count_bursts), 1'b0, "BURSTS");
+    apb_read_expect(ADDR_OVERFLOWS, APB_DATA_W'(count_overflows), 1'b0, "OVERFLOWS");
+    if (status_loaded) begin
+      apb_read_expect(ADDR_FREQ_EST, APB_DATA_W'(signed'(16'(status_burst.freq_est))), 1'b0,
+                      "FREQ_EST");
+      apb_read_expect(ADDR_AMPLITUDE, APB_DATA_W'(status_burst.amplitude), 1'b0, "AMPLITUDE");
+      apb_read_expect(ADDR_NOISE_SUM, APB_DATA_W'(status_burst.noise_sum >> NOISE_SUM_SHIFT), 1'b0,
+                      "NOISE_SUM");
+      apb_read_expect(ADDR_GAIN, APB_DATA_W'(status_burst.gain), 1'b0, "GAIN");
+    end
+    $display("RESULT %s: %0d symbols and %0d bursts compared, %0d beats (%0d stand-ins), %0d detections, %0d false, %0d overflows, %0d latency checks, shortest symbol %0d cycles, %0d STATUS reads (%0d at a change), %0d cycles",
+             test_name, symbols_compared, bursts_compared, beats_out, stand_ins, count_detects,
+             count_false, count_overflows, dut.u_demod_check.latency_checked, symbol_gap_min,
+             status_reads, status_change_reads, cycle);
+    if (errors != 0) begin
+      $display("TEST %s FAILED with %0d errors", test_name, errors);
+      $fatal(1, "fk_demod_tb: failed");
+    end
+    $display("TEST %s PASSED", test_name);
+    $finish;
+  endtask
+
+  // tests
+
+  task automatic test_random();
+    int lengths[10];
+    int bounds[10];
+    configure(63, 0);
+    enable();
+    foreach (lengths[b]) begin
+      lengths[b] = ($urandom % 3 == 0) ? 126 : 63;
+      add_random_burst(-10.0, lengths[b], 200 + int'($urandom % 1500));
+      bounds[b] = dmt_wave_length();
+    end
+    add_noise(0.125, 300);
+
+    // each burst's length and code slot written while the burst before runs
+    foreach (lengths[b]) begin
+      apb_write(ADDR_BURST_SYMS, APB_DATA_W'(lengths[b]));
+      apb_write(ADDR_CODE_SLOT, APB_DATA_W'($urandom % 2));
+      feed(bounds[b] - wave_next);
+    end
+    feed_rest();
+    expect_at_least("bursts received", count_bursts, 5);
+    finish_test();
+  endtask
+
+  // DM4: one sample a clock, +100 ppm, no gap between bursts
+  task automatic test_back_to_back();
+    configure(63, 1);
+    enable();
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), 100.0, 0.125, 63, 300, 0);
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), 100.0, 0.125, 63, 0, 0);
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), 100.0, 0.125, 63, 0, 40);
+    feed_rest();
+    drain(800);
+    if (count_bursts != 3) fail($sformatf("the model received %0d of 3 bursts", count_bursts));
+    expect_at_least("beats", beats_out, 3 * 63);
+    finish_test();
+  endtask
+
+  task automatic test_gaps();
+    configure(63, 0);
+    enable();
+    add_random_burst(0.0, 63, 400);
+    add_random_burst(0.0, 63, 400);
+    valid_mode = 1;
+    feed(dmt_wave_length() / 2);
+    valid_mode = 2;
+    feed_rest();
+    valid_mode = 0;
+    expect_at_least("bursts", count_bursts, 2);
+    finish_test();
+  endtask
+
+  // DM2: noise alone, then a low threshold that detects on noise, then a burst
+  task automatic test_noise();
+    configure(63, 0);
+    enable();
+    add_noise(0.25, 12000);
+    add_noise(1.0 / 16.0, 12000);
+    feed_rest();
+    apb_write(ADDR_CTRL, 32'h0);
+    apb_write(ADDR_THRESH, 32'd300);
+    apb_write(ADDR_CTRL, 32'h1);
+    dmt_wave_clear();
+    wave_next = 0;
+    add_noise(0.125, 30000);
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.125, 63, 0, 40);
+    add_noise(0.125, 4000);
+    feed(30000);
+    expect_at_least("false detections on noise", count_false, 1);
+    if (beats_out != 0) fail("a beat came out of noise");
+    feed(dmt_wave_length() - 4000 - wave_next);
+
+    // the search stops, and a detection in progress ends on the noise behind the burst
+    apb_write(ADDR_CTRL, 32'h0);
+    feed_rest();
+    expect_at_least("bursts after the false detections", count_bursts, 1);
+    apb_read_expect(ADDR_STATUS, APB_DATA_W'(STATE_IDLE), 1'b0, "STATUS at the end");
+    finish_test();
+  endtask
+
+  // DM8: overflow in mid-burst, a burst lost to a waiting stand-in, overflow on the last symbol
+  task automatic test_backpressure();
+    int length;
+    configure(63, 1);
+    enable();
+    add_burst(10.0, 0.001, 30.0, 0.125, 63, 300, 0);
+    add_burst(10.0, -0.002, 30.0, 0.125, 63, 0, 0);
+    length = dmt_wave_length();
+    ready_mode = 2;
+    feed(length);
+    apb_write(ADDR_BURST_SYMS, 32'd17);
+    apb_write(ADDR_CODE_SLOT, 32'd0);
+    add_burst(10.0, 0.003, -50.0, 0.125, 17, 0, 300);
+    ready_mode = 0;
+    feed(2000);
+    ready_mode = 2;
+    feed_rest();
+    apb_write(ADDR_BURST_SYMS, 32'd63);
+    add_burst(10.0, -0.001, 80.0, 0.125, 63, 0, 40);
+    ready_mode = 0;
+    feed(9000);
+    ready_mode = 1;
+    ready_percent = 50;
+    feed_rest();
+    ready_mode = 0;
+    if (count_overflows != 3 || stand_ins != 2) begin
+      fail($sformatf("the stimulus gave %0d overflows and %0d stand-ins, not 3 and 2",
+                     count_overflows, stand_ins));
+    end
+    expect_at_least("latency checks", dut.u_demod_check.latency_checked, 60);
+    finish_test();
+  endtask
+
+  task automatic test_strong();
+    configure(126, 1);
+    enable();
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.25, 126, 500, 0);
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 1.0 / 16.0, 126, 300,
+              40);
+    feed_rest();
+    drain(800);
+    if (count_bursts != 2) fail($sformatf("the model received %0d of 2 bursts", count_bursts));
+    finish_test();
+  endtask
+
+  // DM7 and the register rules
+  task automatic test_apb();
+    logic [APB_DATA_W-1:0] value;
+    int word;
+    int unmapped[] = '{13, 14, 15, 21, 22, 23, 28, 255, 1023};
+
+    for (int w = 0; w < 28; w++) begin
+      if (mapped(w)) begin
+        apb_read_expect(APB_ADDR_W'(4 * w), regs.exists(w) ? regs[w] : '0, 1'b0,
+                        $sformatf("reset value of word %0d", w));
+      end
+    end
+    foreach (unmapped[i]) begin
+      apb_read_expect(APB_ADDR_W'(4 * unmapped[i]), '0, 1'b1, "unmapped word");
+      apb_write_expect(APB_ADDR_W'(4 * unmapped[i]), 32'h1, 4'hF, 1'b1);
+    end
+    for (int w = 0; w < 28; w++) begin
+      if (mapped(w) && read_only(w)) apb_write_expect(APB_ADDR_W'(4 * w), '0, 4'hF, 1'b1);
+    end
+
+    // reads and writes, with the low address bits ignored
+    apb_write(ADDR_PRE_REPS, 32'd63);
+    for (int w = 2; w <= 12; w++) begin
+      for (int n = 0; n < 3; n++) begin
+        value = 32'($urandom) & field_mask(w);
+        if (w == 2) value = 1 + ($urandom % BURST_SYMS_MAX);
+        if (w inside {[5 : 7]}) value = 1 + ($urandom % 15);
+        if (w == 4) value = 45 + ($urandom % 19);
+        apb_write_expect(APB_ADDR_W'(4 * w + ($urandom % 4)), value, 4'hF,
+                         refused(w, value, 4'hF, STATE_IDLE));
+        apb_read_expect(APB_ADDR_W'(4 * w + ($urandom % 4)), regs[w], 1'b0,
+                        $sformatf("word %0d", w));
+      end
+    end
+
+    // strobes, reserved bits and ranges
+    for (int w = 1; w <= 12; w++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        apb_write_expect(APB_ADDR_W'(4 * w), regs[w], 4'hF & ~(4'h1 << lane), 1'b1);
+      end
+      value = ~field_mask(w);
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        if (value[bit_index]) begin
+          apb_write_expect(APB_ADDR_W'(4 * w), regs[w] | (32'h1 << bit_index), 4'hF, 1'b1);
+        end
+      end
+    end
+    apb_write_expect(ADDR_BURST_SYMS, 32'd0, 4'hF, 1'b1);
+    apb_write_expect(ADDR_BURST_SYMS, 32'd1009, 4'hF, 1'b1);
+    apb_write_expect(ADDR_BURST_SYMS, 32'd1023, 4'hF, 1'b1);
+    apb_write_expect(ADDR_BURST_SYMS, 32'd1008, 4'hF, 1'b0);
+    apb_write_expect(ADDR_BURST_SYMS, 32'd1, 4'hF, 1'b0);
+    apb_write_expect(ADDR_DET_REPS, 32'd0, 4'hF, 1'b1);
+    apb_write_expect(ADDR_PULL_REPS, 32'd0, 4'hF, 1'b1);
+    apb_write_expect(ADDR_AMP_REPS, 32'd0, 4'hF, 1'b1);
+
+    // the sum rule from the reset values, which meet it exactly
+    apb_write(ADDR_DET_REPS, 32'd8);
+    apb_write(ADDR_PULL_REPS, 32'd6);
+    apb_write(ADDR_AMP_REPS, 32'd8);
+    apb_write(ADDR_PRE_REPS, 32'd32);
+    apb_write_expect(ADDR_PRE_REPS, 32'd31, 4'hF, 1'b1);
+    apb_write_expect(ADDR_DET_REPS, 32'd9, 4'hF, 1'b1);
+    apb_write_expect(ADDR_PULL_REPS, 32'd7, 4'hF, 1'b1);
+    apb_write_expect(ADDR_AMP_REPS, 32'd9, 4'hF, 1'b1);
+    apb_write_expect(ADDR_DET_REPS, 32'd7, 4'hF, 1'b0);
+    apb_write_expect(ADDR_PRE_REPS, 32'd31, 4'hF, 1'b0);
+    apb_write_expect(ADDR_PRE_REPS, 32'd30, 4'hF, 1'b1);
+    apb_write_expect(ADDR_PULL_REPS, 32'd7, 4'hF, 1'b1);
+    apb_write_expect(ADDR_PRE_REPS, 32'd63, 4'hF, 1'b0);
+    apb_write_expect(ADDR_DET_REPS, 32'd15, 4'hF, 1'b0);
+    apb_write_expect(ADDR_PULL_REPS, 32'd15, 4'hF, 1'b0);
+    apb_write_expect(ADDR_AMP_REPS, 32'd15, 4'hF, 1'b0);
+    apb_write_expect(ADDR_PRE_REPS, 32'd54, 4'hF, 1'b1);
+    apb_write_expect(ADDR_PRE_REPS, 32'd55, 4'hF, 1'b0);
+
+    // random writes of the four, every one checked against the rule by the monitor
+    for (int n = 0; n < 200; n++) begin
+      word = 4 + int'($urandom % 4);
+      value = (word == 4) ? 32'($urandom % 64) : 32'($urandom % 16);
+      if ($urandom % 16 == 0) value = value | 32'h40;
+      apb_write_expect(APB_ADDR_W'(4 * word), value, 4'hF, refused(word, value, 4'hF, STATE_IDLE));
+    end
+    for (int w = 4; w <= 7; w++) apb_read_expect(APB_ADDR_W'(4 * w), regs[w], 1'b0, "repetition");
+
+    // K_det only while the search is stopped
+    apb_write(ADDR_PRE_REPS, 32'd40);
+    apb_write(ADDR_DET_REPS, 32'd8);
+    apb_write(ADDR_PULL_REPS, 32'd6);
+    apb_write(ADDR_AMP_REPS, 32'd8);
+    apb_write(ADDR_CTRL, 32'h1);
+    apb_write_expect(ADDR_DET_REPS, 32'd9, 4'hF, 1'b1);
+    apb_write_expect(ADDR_DET_REPS, 32'd8, 4'hF, 1'b1);
+    apb_write_expect(ADDR_PULL_REPS, 32'd7, 4'hF, 1'b0);
+    apb_write_expect(ADDR_CTRL, 32'h1, 4'hF, 1'b0);
+    apb_read_expect(ADDR_STATUS, APB_DATA_W'(STATE_SEARCH), 1'b0, "STATUS while enabled");
+    apb_write(ADDR_CTRL, 32'h0);
+    apb_read_expect(ADDR_STATUS, APB_DATA_W'(STATE_IDLE), 1'b0, "STATUS after the search stops");
+    apb_write_expect(ADDR_DET_REPS, 32'd9, 4'hF, 1'b0);
+    apb_read_expect(ADDR_ID, ID_VALUE, 1'b0, "ID");
+    finish_test();
+  endtask
+
+  // the table of requests that meet in one cycle
+  task automatic test_requests();
+    int detect_index;
+    longint accepted;
+    logic [APB_DATA_W-1:0] rdata;
+
+    // a write sampled at detection, in the cycle of the detection
+    configure(63, 0);
+    enable();
+    apb_write_expect(ADDR_DET_REPS, 32'd8, 4'hF, 1'b1);
+    add_burst(10.0, 0.002, -40.0, 0.125, 63, 400, 0);
+    add_burst(10.0, -0.003, 70.0, 0.125, 63, 0, 0);
+    add_noise(0.125, 9000);
+    detect_index = dmt_preview(0, dmt_wave_length(), EV_DETECT);
+    if (detect_index < 0) fail("no detection in the stimulus");
+    fork
+      feed_rest();
+      begin
+        accepted_cycle(detect_index, accepted);
+        wait_for_setup(accepted + MODEL_DELAY);
+        apb_write(ADDR_BURST_SYMS, 32'd126);
+        if (rtl_detect_cycles.size() != 1 || rtl_detect_cycles[0] != accepted + MODEL_DELAY) begin
+          fail("the first detection is not in the cycle the stimulus aimed at");
+        end
+
+        // writes during a burst, which keeps its sampled values
+        apb_write(ADDR_PULL_REPS, 32'd5);
+        apb_write(ADDR_CODE_SLOT, 32'd1);
+        while (rtl_detect_cycles.size() < 2) @(negedge clk);
+
+        // ENABLE cleared during the second burst, which runs on over the noise behind it
+        repeat (3000) @(negedge clk);
+        apb_write(ADDR_CTRL, 32'h0);
+        apb_write_expect(ADDR_CTRL, 32'h1, 4'hF, 1'b1);
+        apb_write_expect(ADDR_DET_REPS, 32'd7, 4'hF, 1'b0);
+        apb_write_expect(ADDR_DET_REPS, 32'd8, 4'hF, 1'b0);
+        while (wave_next < dmt_wave_length() - 200) apb_read(ADDR_STATUS, rdata);
+      end
+    join
+    drain(200);
+    apb_read_expect(ADDR_STATUS, APB_DATA_W'(STATE_IDLE), 1'b0, "STATUS after the run-on burst");
+    if (count_bursts != 2) fail($sformatf("%0d bursts of 2 before the restart", count_bursts));
+
+    // ENABLE cleared in the cycle of a detection: the burst is taken and runs to its end
+    apb_write(ADDR_BURST_SYMS, 32'd63);
+    enable();
+    add_noise(0.125, 500);
+    add_burst(10.0, 0.001, 20.0, 0.125, 63, 0, 40);
+    add_noise(0.125, 3000);
+    detect_index = dmt_preview(0, dmt_wave_length(), EV_DETECT);
+    if (detect_index < 0) fail("no detection in the stimulus");
+    fork
+      feed_rest();
+      begin
+        accepted_cycle(detect_index, accepted);
+        wait_for_setup(accepted + MODEL_DELAY);
+        apb_write(ADDR_CTRL, 32'h0);
+        if (rtl_detect_cycles.size() != 3 || rtl_detect_cycles[2] != accepted + MODEL_DELAY) begin
+          fail("the third detection is not in the cycle the stimulus aimed at");
+        end
+      end
+    join
+    drain(200);
+    apb_read_expect(ADDR_STATUS, APB_DATA_W'(STATE_IDLE), 1'b0, "STATUS after the third burst");
+    if (count_bursts != 3) fail($sformatf("%0d bursts of 3", count_bursts));
+
+    // a counter read in the cycle after a detection shows it
+    enable();
+    add_noise(0.125, 200);
+    add_burst(10.0, -0.001, -20.0, 0.125, 63, 0, 40);
+    detect_index = dmt_preview(0, dmt_wave_length(), EV_DETECT);
+    if (detect_index < 0) fail("no detection in the stimulus");
+    fork
+      feed_rest();
+      begin
+        accepted_cycle(detect_index, accepted);
+        wait_for_setup(accepted + MODEL_DELAY + 1);
+        apb_read(ADDR_DETECTS, rdata);
+      end
+    join
+    if (count_bursts != 4) fail($sformatf("%0d bursts of 4", count_bursts));
+    finish_test();
+  endtask
+
+  // reset in mid-burst, then an access and a sample in the first open cycle
+  task automatic test_reset();
+    longint release_cycle;
+    logic [APB_DATA_W-1:0] rdata;
+    configure(63, 1);
+    enable();
+    add_burst(10.0, 0.002, 50.0, 0.125, 63, 300, 40);
+    fork
+      feed_rest();
+      begin
+        while (beats_out < 5) @(negedge clk);
+        #2;
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+
+    // an access and a sample held against the closed ports
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = ADDR_ID;
+    pwrite = 1'b0;
+    s_axis_tvalid = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (4) @(negedge clk);
+    if (pready || s_axis_tready || m_axis_tvalid) fail("a port open in reset");
+    psel = 1'b0;
+    penable = 1'b0;
+    s_axis_tvalid = 1'b0;
+
+    rst_n = 1'b1;
+    release_cycle = cycle;
+    @(negedge clk);
+    @(negedge clk);
+    psel = 1'b1;
+    paddr = ADDR_BURST_SYMS;
+    @(negedge clk);
+    if (cycle != release_cycle + 3) fail("the first open cycle was missed");
+    penable = 1'b1;
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata = 32'h0123_0456;
+    watch_cycle = -1;
+    watch_index = -2;
+    drive_index = -2;
+    @(negedge clk);
+    if (watch_cycle != release_cycle + 3) fail("the sample of the first open cycle was refused");
+    drive_index = -1;
+    watch_index = -1;
+    psel = 1'b0;
+    penable = 1'b0;
+    s_axis_tvalid = 1'b0;
+    if (apb_cycle != release_cycle + 3 || apb_rdata != BURST_SYMS_DEFAULT) begin
+      fail($sformatf("first access: cycle %0d data %0d", apb_cycle - release_cycle, apb_rdata));
+    end
+    apb_read_expect(ADDR_CTRL, '0, 1'b0, "CTRL after reset");
+    apb_read_expect(ADDR_CODE_SLOT, '0, 1'b0, "CODE_SLOT after reset");
+    apb_read_expect(ADDR_DETECTS, '0, 1'b0, "DETECTS after reset");
+    apb_read_expect(ADDR_STATUS, '0, 1'b0, "STATUS after reset");
+    repeat (200) @(negedge clk);
+    if (beats_out != 5) fail("a beat of the burst in progress came out after reset");
+
+    configure(63, 0);
+    enable();
+    add_burst(10.0, -0.003, -80.0, 0.125, 63, 300, 40);
+    feed_rest();
+    if (count_bursts != 1) fail("the burst after reset was not received");
+    finish_test();
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = 4'h0;
+    pprot = '0;
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata = '0;
+    m_axis_tready = 1'b1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    dmt_rng_seed(int'($urandom));
+    dmt_model_reset();
+    regs_reset();
+    repeat (3) @(negedge clk);
+    release_reset();
+    case (test_name)
+      "random": begin
+        watchdog_cycles = 250_000;
+        test_random();
+      end
+      "back_to_back": begin
+        watchdog_cycles = 60_000;
+        test_back_to_back();
+      end
+      "gaps": begin
+        watchdog_cycles = 300_000;
+        test_gaps();
+      end
+      "noise": begin
+        watchdog_cycles = 120_000;
+        test_noise();
+      end
+      "backpressure": begin
+        watchdog_cycles = 120_000;
+        test_backpressure();
+      end
+      "strong": begin
+        watchdog_cycles = 60_000;
+        test_strong();
+      end
+      "apb": begin
+        watchdog_cycles = 20_000;
+        test_apb();
+      end
+      "requests": begin
+        watchdog_cycles = 150_000;
+        test_requests();
+      end
+      "reset": begin
+        watchdog_cycles = 60_000;
+        test_reset();
+      end
+      default: $fatal(1, "fk_demod_tb: no test %s", test_name);
+    endcase
+  end
+
+  // sink: always ready, ready at random, or stalled
+  always @(negedge clk) begin
+    case (ready_mode)
+      0: m_axis_tready <= 1'b1;
+      1: m_axis_tready <= ($urandom % 100) < ready_percent;
+      default: m_axis_tready <= 1'b0;
+    endcase
+  end
