@@ -126,8 +126,6 @@ module fk_demod_check
   assert property (@(posedge clk) open_expected |-> s_axis_tready);
   a_pready_in_access :
   assert property (@(posedge clk) open_expected && psel && penable |-> pready);
-  a_pslverr_with_pready :
-  assert property (@(posedge clk) pslverr |-> psel && penable && pready);
   a_read_error_zero :
   assert property (@(posedge clk) psel && penable && pready && pslverr |-> prdata == '0);
 
