@@ -93,8 +93,9 @@ module fk_demod_tb;
   localparam longint TAU_MASK = (64'sd1 <<< (SAMPLE_INDEX_W + NCO_FRAC_W)) - 1;
   localparam real TWO_PI = 6.283185307179586;
 
-  logic clk;
-  logic rst_n;
+  // both start at their level, so that time zero holds no edge of either
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   logic [APB_ADDR_W-1:0] paddr;
   logic psel;
   logic penable;
@@ -277,7 +278,6 @@ module fk_demod_tb;
   int valid_mode = 0;
 
   initial begin
-    clk = 1'b0;
     forever #5 clk = !clk;
   end
 
@@ -454,6 +454,15 @@ module fk_demod_tb;
       s.freq = int'(dmt_symbol(SYM_FREQ, 0));
       s.cycle = cycle;
       model_symbols.push_back(s);
+
+      // the status registers hold the last burst that entered PAYLOAD
+      if (s.kind == SYMBOL_PAYLOAD && s.index == 0) begin
+        status_burst.freq_est = int'(dmt_burst(BURST_FREQ_EST));
+        status_burst.amplitude = dmt_burst(BURST_AMPLITUDE);
+        status_burst.noise_sum = dmt_burst(BURST_NOISE_SUM);
+        status_burst.gain = int'(dmt_burst(BURST_GAIN));
+        status_loaded = 1'b1;
+      end
       if (dmt_symbol(SYM_BEAT, 0) != 0) begin
         beat_t beat;
         if (s.index == 0) model_burst_id++;
@@ -491,10 +500,10 @@ module fk_demod_tb;
       b.end_sample = dmt_burst(BURST_END_SAMPLE);
       model_bursts.push_back(b);
       model_bursts_seen++;
+      $display("cycle %0d: burst detected at sample %0d, peak %0d, signal test %0d, marker repetition %0d, end %0d at sample %0d",
+               cycle, b.detect_sample, b.peak, b.pass, b.marker_rep, b.cause, b.end_sample);
       if (b.cause == END_BY_PAYLOAD) begin
         count_bursts++;
-        status_burst = b;
-        status_loaded = 1'b1;
       end else begin
         count_false++;
       end

@@ -254,6 +254,7 @@
     drain(800);
     if (count_bursts != 3) fail($sformatf("the model received %0d of 3 bursts", count_bursts));
     expect_at_least("beats", beats_out, 3 * 63);
+    expect_at_least("cycles between symbol starts", int'(symbol_gap_min), SYMBOL_CYCLES_MIN);
     finish_test();
   endtask
 
@@ -332,11 +333,11 @@
     finish_test();
   endtask
 
-  task automatic test_strong();
+  task automatic test_strong(int gap);
     configure(126, 1);
     enable();
     add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.25, 126, 500, 0);
-    add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 1.0 / 16.0, 126, 300,
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 1.0 / 16.0, 126, gap,
               40);
     feed_rest();
     drain(800);
@@ -430,6 +431,9 @@
     for (int w = 4; w <= 7; w++) apb_read_expect(APB_ADDR_W'(4 * w), regs[w], 1'b0, "repetition");
 
     // K_det only while the search is stopped
+    apb_write(ADDR_DET_REPS, 32'd1);
+    apb_write(ADDR_PULL_REPS, 32'd1);
+    apb_write(ADDR_AMP_REPS, 32'd1);
     apb_write(ADDR_PRE_REPS, 32'd40);
     apb_write(ADDR_DET_REPS, 32'd8);
     apb_write(ADDR_PULL_REPS, 32'd6);
@@ -547,6 +551,8 @@
       end
     join_any
     disable fork;
+    #1;
+    if (s_axis_tready || m_axis_tvalid || pready) fail("a port open 1 ns after rst_n fell");
 
     // an access and a sample held against the closed ports
     @(negedge clk);
@@ -602,8 +608,16 @@
     finish_test();
   endtask
 
+  // rst_n low from time zero with no edge, then a register check and one burst
+  task automatic test_power_up();
+    configure(63, 0);
+    enable();
+    add_burst(10.0, 0.001, 10.0, 0.125, 63, 300, 40);
+    feed_rest();
+    finish_test();
+  endtask
+
   initial begin
-    rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -618,6 +632,18 @@
     dmt_rng_seed(int'($urandom));
     dmt_model_reset();
     regs_reset();
+
+    // Every test but power_up starts its reset with a falling edge at 1 ns. The async reset
+    // then acts at once, which a level held low from time zero does not give in simulation.
+    if (test_name != "power_up") begin
+      rst_n = 1'b1;
+      #1 rst_n = 1'b0;
+    end
+    #1;
+    if (s_axis_tready || m_axis_tvalid || pready) begin
+      fail($sformatf("a port open before the first clock edge: tready %0d tvalid %0d pready %0d, rst_sync_n %0d ports_open %0d",
+                     s_axis_tready, m_axis_tvalid, pready, dut.rst_sync_n, dut.ports_open));
+    end
     repeat (3) @(negedge clk);
     release_reset();
     case (test_name)
@@ -642,8 +668,12 @@
         test_backpressure();
       end
       "strong": begin
-        watchdog_cycles = 60_000;
-        test_strong();
+        watchdog_cycles = 70_000;
+        test_strong(3000);
+      end
+      "strong_step": begin
+        watchdog_cycles = 70_000;
+        test_strong(300);
       end
       "apb": begin
         watchdog_cycles = 20_000;
@@ -656,6 +686,10 @@
       "reset": begin
         watchdog_cycles = 60_000;
         test_reset();
+      end
+      "power_up": begin
+        watchdog_cycles = 20_000;
+        test_power_up();
       end
       default: $fatal(1, "fk_demod_tb: no test %s", test_name);
     endcase
