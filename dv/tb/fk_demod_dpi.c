@@ -2,7 +2,7 @@
 #include "fk_dm_model.c"
 #include "fk_dm_wave.c"
 
-#define DMT_WAVE_CAP 600000
+#define DMT_WAVE_CAP 1000000
 
 static fk_dm_t *dmt;
 static fk_dm_config_t dmt_regs;

@@ -221,8 +221,8 @@
   // tests
 
   task automatic test_random();
-    int lengths[10];
-    int bounds[10];
+    int lengths[24];
+    int bounds[24];
     configure(63, 0);
     enable();
     foreach (lengths[b]) begin
@@ -239,7 +239,7 @@
       feed(bounds[b] - wave_next);
     end
     feed_rest();
-    expect_at_least("bursts received", count_bursts, 5);
+    expect_at_least("bursts received", count_bursts, 12);
     finish_test();
   endtask
 
@@ -648,7 +648,7 @@
     release_reset();
     case (test_name)
       "random": begin
-        watchdog_cycles = 250_000;
+        watchdog_cycles = 600_000;
         test_random();
       end
       "back_to_back": begin
