@@ -374,3 +374,221 @@ was reported as a difference. A gate changed in the CN unit's L-minimum stage
 ended without an answer after 30 to 40 minutes, so the check fails on such a
 fault but does not locate it. Faults have not been planted in a gf64
 netlist.
+
+Burst demodulator top level
+---------------------------
+
+The demodulator's top-level testbench (``dv/tb/fk_demod_tb.sv``, with its
+tests in ``dv/tb/fk_demod_tests.svh``) drives ``fk_demod`` at its ports and
+runs the bit-exact C model of the demodulator over DPI on every sample that
+the block accepts. ``make test-demod-top`` runs the tests of
+``dv/tests/cases/tests_demod.txt``, one simulation each, with
+``+verilator+seed+7`` and ``+verilator+rand+reset+2``, assertions on, and the
+unit checkers and the port checker of ``rtl/fk_demod_check.f`` bound. A line
+of the list that ends in ``known:`` and a reason marks a listed known issue:
+the test runs and its result is printed, but its failure does not fail the
+target. ``make test-demod-sweep`` runs the list on the seeds of
+``DEMOD_SWEEP_SEEDS`` (1 to 20).
+
+The model takes each accepted sample in the cycle in which the block tests
+that sample's crossing, 15 cycles after the accept, and a register write that
+the block takes reaches the model after that cycle's sample. A write in the
+cycle of a detection is therefore seen by the model as the interface chapter
+says the block sees it, and the configuration sampled at detection needs no
+other alignment. A write that sets CTRL.ENABLE from clear restarts the model
+and drops the samples in flight. Clearing ENABLE stops the model at once in
+SEARCH, or at the end of the burst in progress.
+
+.. list-table:: Compared with the model
+   :header-rows: 1
+
+   * - Record
+     - Design signals
+   * - Every repetition and payload symbol: symbol kind, payload index, last
+       flag, code slot and the 64 correlations c(a), winner w, X, e_t and e_p
+       with the gain set of each, and the timing NCO (tau, nu) and carrier NCO
+       (phase, frequency) at the strobe of chip 0
+     - ``corr_all_symbol_c7``, ``corr_all_rows_c7``,
+       ``decide_corr_winner_c15``, ``decide_timing_product_c25`` (in c25),
+       ``decide_timing_error_c26``, ``decide_carrier_error_c33``,
+       ``timing_nco_*_s10``, ``carrier_nco_*_s10``
+   * - Every detection: detection sample k_0, peak k* and quarter q,
+       frequency estimate theta, M_S, initial phase and timing scale, Z,
+       A_q, S_v, the signal test and G, the end cause, the marker repetition
+       and the last strobe's sample
+     - ``detect_ctrl_cross_s15`` in SEARCH, ``detect_all_peak_s15``,
+       ``decide_all_acquire``, ``decide_ctrl_estimate``, ``ctrl_burst_end``
+   * - Every beat: ``tdata``, ``tuser`` and ``tlast`` at its handshake
+     - ``m_axis``
+   * - The end of every test: DETECTS, FALSE_DETECTS, BURSTS, OVERFLOWS, and
+       FREQ_EST, AMPLITUDE, NOISE_SUM and GAIN of the last burst that
+       entered PAYLOAD
+     - APB
+
+A symbol whose results do not all come out by c34, or that starts before the
+previous symbol's results are out, is an error. The expected beats come from
+the model's symbols through the testbench's own model of the output buffer,
+which applies the overflow rule of the interface chapter (section Output
+buffer and truncation) in the cycle T - 26 of each symbol, with T taken from
+the accept cycle of the symbol's last sample. It drops the symbols of a
+truncated burst, writes the stand-in as soon as fewer than 16 beats are
+pending and counts OVERFLOWS.
+
+Every APB access is checked as it completes: PSLVERR against the register
+rules of the interface chapter, with the registers and the state before the
+write, every STATUS read against the state in its access cycle, and every
+DETECTS read against the detections of earlier cycles.
+
+Port checker
+~~~~~~~~~~~~
+
+``rtl/check/fk_demod_check.sv`` is bound to ``fk_demod`` and sees its ports
+only. It numbers the accepted samples from the write that sets CTRL.ENABLE
+from clear, as it sees that write on APB, and keeps the accept cycle of each.
+The testbench hands it, in beat order, the last input sample k_last of each
+beat from the model, or none for a stand-in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_closed_in_reset``, ``a_closed_mid_cycle``
+     - ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` low at every
+       rising and falling clock edge at which ``rst_n`` is low, from time
+       zero
+   * - ``a_closed_after_release``, ``a_open_after_release``
+     - The three low at the first three rising edges with ``rst_n`` high,
+       and ``s_axis_tready`` high from the fourth
+   * - ``a_pready_in_access``, ``a_read_error_zero``
+     - ``pready`` high in every access phase while the ports are open, and
+       ``prdata`` zero with PSLVERR
+   * - ``a_out_valid_held``, ``a_out_data_stable``
+     - ``m_axis_tvalid`` held until the beat is accepted, with ``tdata``,
+       ``tuser`` and ``tlast`` unchanged
+   * - ``a_beat_not_early``, ``a_beat_latency``
+     - A beat first valid in cycle T has T >= T_in + 57, with T_in the
+       accept cycle of its sample k_last, and T = T_in + 57 when every
+       earlier beat was accepted before T - 26, that is when the buffer is
+       empty as the beat's write starts
+
+Tests
+~~~~~
+
+Bursts have the default repetitions (R = 32, K_det = 8, P = 6, K_a = 8) and
+the default gains, and 63 or 126 payload symbols except where a test needs
+another length. Waveform parameters are drawn from the seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``random``
+     - 24 bursts of 63 or 126 symbols over the whole impairment range:
+       Ec/N0 from -10 to +10 dB, carrier offset within +/-0.4 % of the chip
+       rate, clock offset within +/-100 ppm, any phase and timing, level from
+       1/16 to 1/4, 200 to 1,700 noise samples apart. BURST_SYMS and
+       CODE_SLOT are written while the burst before runs.
+   * - ``back_to_back``
+     - Three bursts with no gap, one sample a clock, clock offset +100 ppm.
+       Every beat must come out and symbols must start 127 cycles or more
+       apart.
+   * - ``gaps``
+     - Two bursts, the first with ``s_axis_tvalid`` high on 30 % of cycles,
+       the second in runs of 1 to 200 cycles on and 1 to 400 off.
+   * - ``noise``
+     - 24,000 samples of noise alone at levels 1/4 and 1/16 at the default
+       threshold, then THRESH = 300 on 30,000 samples of noise, which must
+       give at least one false detection and no beat, then a burst, which
+       must be received.
+   * - ``backpressure``
+     - The sink stalled through two bursts of 63 symbols (symbol 16 of the
+       first overflows, and the second loses symbol 0 while the stand-in
+       waits), then a burst of 17 symbols stalled so that its last symbol
+       overflows, then a burst with the buffer empty and the sink ready, and
+       ready on half the cycles in its second half. Three overflows and two
+       stand-ins are required.
+   * - ``strong``
+     - Two bursts of 126 symbols at Ec/N0 +10 dB, at levels 1/4 and 1/16,
+       3,000 samples apart. Both must be received.
+   * - ``strong_step``
+     - The same with the second burst 300 samples after the first.
+   * - ``apb``
+     - Reset values of every register, unmapped reads and writes, a write to
+       every read-only register, each strobe low, each reserved bit of every
+       writable register, the ranges of BURST_SYMS and of the three
+       repetition counts, the sum rule from the reset values up and down and
+       on 200 random writes of R, K_det, P and K_a, DET_REPS while ENABLE is
+       set, and ENABLE written while set. Addresses carry random bits 1:0.
+   * - ``requests``
+     - BURST_SYMS written in the cycle of a detection (the burst keeps 63,
+       the next one takes 126), PULL_REPS and CODE_SLOT written during a
+       burst, ENABLE cleared during a burst (it runs on to its end over noise,
+       setting ENABLE is refused meanwhile, DET_REPS is then accepted, and
+       STATUS is read every third cycle), ENABLE cleared in the cycle of a
+       detection (the burst is taken and ends in IDLE), and DETECTS read in
+       the cycle after a detection.
+   * - ``reset``
+     - ``rst_n`` falls between clock edges after the fifth beat of a burst.
+       The ports must be closed 1 ns later, also with an access and a sample
+       held against them. An access and a sample in the first open cycle
+       must complete. Registers and counters read their reset values, no beat
+       of the old burst leaves, and a new burst is received.
+   * - ``power_up``
+     - ``rst_n`` low from time zero with no edge on it, then one burst.
+       Every other test starts its reset with a falling edge at 1 ns.
+
+Each test has a cycle watchdog that ends it as a failure.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make test-demod-top`` (SEED = 7)
+     - 11 of 11 passed, 9 s with the build on two jobs. ``random``: 2,788
+       repetitions and symbols, 26 detections and 2,079 beats compared, each
+       beat at exactly T_in + 57. ``backpressure``: 3 overflows and 2
+       stand-ins, 69 latency checks. ``noise``: no detection on noise at the
+       default threshold, 14 false detections at THRESH = 300, no beat from
+       them, and the burst after them received. Shortest symbol 127 cycles
+       at one sample a clock.
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 11 tests each)
+     - 212 of 220 passed, 0 failed, 8 listed known issues: ``power_up`` on
+       seeds 6, 12, 13, 14, 16 and 18 and ``strong_step`` on seeds 11 and 15.
+       2 minutes 31 s on two jobs. The runs that reached their end compared
+       100,111 repetitions and symbols, 1,203 detections and 67,726 beats
+       (40 stand-ins), with 67,066 beats at exactly T_in + 57.
+
+With ``rst_n`` low from time zero and no edge on it, the reset flops keep
+their random start state until the first clock edge. On seeds 13, 14, 16 and
+18 ``s_axis_tready`` and ``m_axis_tvalid`` (and ``pready`` on 13 and 16) are
+high 1 ns after time zero, with ``rst_sync_n`` and ``ports_open`` high, and
+``a_closed_in_reset`` fails at the first rising edge, where the sampled values
+are still those of the start state. On seeds 6 and 12 the ports are closed,
+but unit checkers fail at the first edge (``a_chip_order`` of the correlator,
+``a_ending_in_burst`` of the control), because ``rst_sync_n`` is still high
+there. From the first edge on, the ports are closed. With a falling edge on
+``rst_n``, as in the other ten tests, the ports were closed at every edge in
+reset on all 20 seeds. The interface chapter (section Reset) requires them
+low whenever ``rst_n`` is low.
+
+In ``strong_step`` on seeds 11 and 15, the second burst, 12 dB weaker than
+the first and 300 samples after its last chip, is detected 1 (seed 15) or
+2.4 (seed 11) repetitions into its preamble, with the peak at the detection
+sample, and fails the signal test. A later detection takes its marker 7 or
+13 repetitions late, inside the payload, so the burst is lost. The model and
+the design agree on every record, so this is the algorithm's behaviour and
+not a difference of the design. Its cause has not been analysed.
+
+These cases of the interface chapter have no top-level test: THRESH written
+while the detector runs, a write that sets ENABLE in the cycle a burst ends
+in IDLE, a read of FREQ_EST, AMPLITUDE, NOISE_SUM or GAIN in the cycle they
+are loaded, ``rst_n`` falling in the access phase of an access that began
+before the reset, bursts of 1,008 symbols, repetition counts and gains other
+than the defaults in a burst (except P = 5 in ``requests``), and the counters
+at 2^32. The chain with the gf64 decoder is not built.
