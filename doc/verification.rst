@@ -553,16 +553,19 @@ Results
      - 11 of 11 passed, 9 s with the build on two jobs. ``random``: 2,788
        repetitions and symbols, 26 detections and 2,079 beats compared, each
        beat at exactly T_in + 57. ``backpressure``: 3 overflows and 2
-       stand-ins, 69 latency checks. ``noise``: no detection on noise at the
+       stand-ins, 65 beats at exactly T_in + 57 with the buffer empty and 4
+       later behind pending beats. ``requests``: 5,978 STATUS reads, 2 of
+       them in a cycle in which the state changed. ``noise``: no detection on noise at the
        default threshold, 14 false detections at THRESH = 300, no beat from
        them, and the burst after them received. Shortest symbol 127 cycles
        at one sample a clock.
    * - ``make test-demod-sweep`` (seeds 1 to 20, 11 tests each)
      - 212 of 220 passed, 0 failed, 8 listed known issues: ``power_up`` on
        seeds 6, 12, 13, 14, 16 and 18 and ``strong_step`` on seeds 11 and 15.
-       2 minutes 31 s on two jobs. The runs that reached their end compared
+       1 minute 46 s on two jobs. The runs that reached their end compared
        100,111 repetitions and symbols, 1,203 detections and 67,726 beats
-       (40 stand-ins), with 67,066 beats at exactly T_in + 57.
+       (40 stand-ins). 66,986 beats were valid at exactly T_in + 57 with the
+       buffer empty, and 80 behind pending beats, none early.
 
 With ``rst_n`` low from time zero and no edge on it, the reset flops keep
 their random start state until the first clock edge. On seeds 13, 14, 16 and
