@@ -530,9 +530,10 @@ another length. Waveform parameters are drawn from the seed.
        detection (the burst is taken and ends in IDLE), and DETECTS read in
        the cycle after a detection.
    * - ``reset``
-     - ``rst_n`` falls between clock edges after the fifth beat of a burst.
-       The ports must be closed 1 ns later, also with an access and a sample
-       held against them. An access and a sample in the first open cycle
+     - ``rst_n`` falls between clock edges after the fifth beat of a burst,
+       in the access phase of a write to BURST_SYMS, which must be lost. The
+       ports must be closed 1 ns later, also with an access and a sample held
+       against them. An access and a sample in the first open cycle
        must complete. Registers and counters read their reset values, no beat
        of the old burst leaves, and a new burst is received.
    * - ``power_up``
@@ -591,7 +592,6 @@ not a difference of the design. Its cause has not been analysed.
 These cases of the interface chapter have no top-level test: THRESH written
 while the detector runs, a write that sets ENABLE in the cycle a burst ends
 in IDLE, a read of FREQ_EST, AMPLITUDE, NOISE_SUM or GAIN in the cycle they
-are loaded, ``rst_n`` falling in the access phase of an access that began
-before the reset, bursts of 1,008 symbols, repetition counts and gains other
+are loaded, bursts of 1,008 symbols, repetition counts and gains other
 than the defaults in a burst (except P = 5 in ``requests``), and the counters
 at 2^32. The chain with the gf64 decoder is not built.

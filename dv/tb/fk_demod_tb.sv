@@ -236,7 +236,6 @@ module fk_demod_tb;
   bit stand_in_owed = 1'b0;
   bit stand_in_slot = 1'b0;
   int truncated_burst = -1;
-  int written_burst = -1;
   beat_t expected_beats[$];
   int beats_out = 0;
   int stand_ins = 0;
@@ -406,7 +405,6 @@ module fk_demod_tb;
     pending = 0;
     stand_in_owed = 1'b0;
     truncated_burst = -1;
-    written_burst = -1;
     expected_beats.delete();
     timing_nco_tau.delete();
     timing_nco_rate.delete();
@@ -534,7 +532,6 @@ module fk_demod_tb;
         end
       end else begin
         pending++;
-        written_burst = beat.burst;
         expected_beats.push_back(beat);
         dut.u_demod_check.expect_beat(beat.k_last);
       end

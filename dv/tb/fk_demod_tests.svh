@@ -546,12 +546,22 @@
     fork
       feed_rest();
       begin
+        // the reset falls in the access phase of a write, which is lost
         while (beats_out < 5) @(negedge clk);
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b1;
+        paddr = ADDR_BURST_SYMS;
+        pwdata = 32'd17;
+        pstrb = 4'hF;
+        @(negedge clk);
+        penable = 1'b1;
         #2;
         rst_n = 1'b0;
       end
     join_any
     disable fork;
+    pwrite = 1'b0;
     #1;
     if (s_axis_tready || m_axis_tvalid || pready) fail("a port open 1 ns after rst_n fell");
 
