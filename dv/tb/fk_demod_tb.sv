@@ -785,6 +785,8 @@ module fk_demod_tb;
       model_field(word, pwdata);
       if (word == 1) begin
         if (pwdata[0] && !enable_ref) begin
+          // samples taken before the write still finish a burst that ran on
+          while (model_active && model_pipe.size() != 0) model_sample(model_pipe.pop_front());
           flush_model_pipe();
           dmt_model_restart();
           model_active = 1'b1;

@@ -536,6 +536,64 @@
     finish_test();
   endtask
 
+  // ENABLE set as soon as a burst that ran on has ended in IDLE
+  task automatic test_enable_at_end();
+    int end_index;
+    longint end_delay;
+    longint accepted;
+
+    // the distance from a burst's last sample to its last cycle out of IDLE
+    configure(63, 0);
+    enable();
+    add_burst(10.0, -0.002, 40.0, 0.125, 63, 300, 40);
+    add_noise(0.125, 1000);
+    end_index = dmt_preview(0, dmt_wave_length(), EV_BURST);
+    if (end_index < 0) fail("no burst end in the stimulus");
+    fork
+      feed_rest();
+      begin
+        while (rtl_detect_cycles.size() < 1) @(negedge clk);
+        apb_write(ADDR_CTRL, 32'h0);
+        accepted_cycle(end_index, accepted);
+        while (dut.ctrl_state != STATE_IDLE) @(negedge clk);
+        end_delay = cycle - 1 - accepted;
+      end
+    join
+    drain(200);
+
+    // refused in that cycle, taken two cycles later
+    enable();
+    add_noise(0.125, 300);
+    add_burst(10.0, 0.002, -30.0, 0.125, 63, 0, 40);
+    add_noise(0.125, 1000);
+    end_index = dmt_preview(0, dmt_wave_length(), EV_BURST);
+    if (end_index < 0) fail("no burst end in the stimulus");
+    fork
+      feed_rest();
+      begin
+        while (rtl_detect_cycles.size() < 2) @(negedge clk);
+        apb_write(ADDR_CTRL, 32'h0);
+        accepted_cycle(end_index, accepted);
+        wait_for_setup(accepted + end_delay);
+        apb_write_expect(ADDR_CTRL, 32'h1, 4'hF, 1'b1);
+        if (dut.ctrl_state != STATE_IDLE || apb_cycle != accepted + end_delay) begin
+          fail("the write did not meet the end of the burst");
+        end
+        apb_write_expect(ADDR_CTRL, 32'h1, 4'hF, 1'b0);
+        $display("last sample of the burst accepted in cycle %0d, last cycle out of IDLE %0d, ENABLE taken in cycle %0d",
+                 accepted, accepted + end_delay, apb_cycle);
+      end
+    join
+
+    // the burst before must have left whole, and the next one is received
+    dmt_wave_clear();
+    wave_next = 0;
+    add_burst(10.0, 0.001, -60.0, 0.125, 63, 300, 40);
+    feed_rest();
+    if (count_bursts != 3) fail($sformatf("%0d bursts of 3", count_bursts));
+    finish_test();
+  endtask
+
   // reset in mid-burst, then an access and a sample in the first open cycle
   task automatic test_reset();
     longint release_cycle;
@@ -697,6 +755,10 @@
       "reset": begin
         watchdog_cycles = 60_000;
         test_reset();
+      end
+      "enable_at_end": begin
+        watchdog_cycles = 60_000;
+        test_enable_at_end();
       end
       "power_up": begin
         watchdog_cycles = 20_000;
