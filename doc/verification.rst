@@ -529,6 +529,11 @@ another length. Waveform parameters are drawn from the seed.
        STATUS is read every third cycle), ENABLE cleared in the cycle of a
        detection (the burst is taken and ends in IDLE), and DETECTS read in
        the cycle after a detection.
+   * - ``enable_at_end``
+     - A burst with ENABLE cleared during it, to measure the cycle in which
+       such a burst ends in IDLE, then a second one with a write that sets
+       ENABLE in that cycle (refused) and the same write two cycles later
+       (taken), then a third burst.
    * - ``reset``
      - ``rst_n`` falls between clock edges after the fifth beat of a burst,
        in the access phase of a write to BURST_SYMS, which must be lost. The
@@ -551,7 +556,8 @@ Results
    * - Run
      - Result
    * - ``make test-demod-top`` (SEED = 7)
-     - 11 of 11 passed, 9 s with the build on two jobs. ``random``: 2,788
+     - 11 of 12 passed and ``enable_at_end`` failed as a listed known issue,
+       9 s with the build on two jobs. ``random``: 2,788
        repetitions and symbols, 26 detections and 2,079 beats compared, each
        beat at exactly T_in + 57. ``backpressure``: 3 overflows and 2
        stand-ins, 65 beats at exactly T_in + 57 with the buffer empty and 4
@@ -560,13 +566,27 @@ Results
        default threshold, 14 false detections at THRESH = 300, no beat from
        them, and the burst after them received. Shortest symbol 127 cycles
        at one sample a clock.
-   * - ``make test-demod-sweep`` (seeds 1 to 20, 11 tests each)
-     - 212 of 220 passed, 0 failed, 8 listed known issues: ``power_up`` on
-       seeds 6, 12, 13, 14, 16 and 18 and ``strong_step`` on seeds 11 and 15.
-       1 minute 46 s on two jobs. The runs that reached their end compared
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 12 tests each)
+     - 212 of 240 passed, 0 failed, 28 listed known issues:
+       ``enable_at_end`` on every seed, ``power_up`` on seeds 6, 12, 13, 14,
+       16 and 18 and ``strong_step`` on seeds 11 and 15. 1 minute 39 s on
+       two jobs. The runs that reached their end, ``enable_at_end`` left
+       out, compared
        100,111 repetitions and symbols, 1,203 detections and 67,726 beats
        (40 stand-ins). 66,986 beats were valid at exactly T_in + 57 with the
        buffer empty, and 80 behind pending beats, none early.
+
+In ``enable_at_end`` with SEED = 7, the last sample of the second burst is
+accepted in cycle 26,702, the block leaves PAYLOAD for IDLE after cycle
+26,712, the write that sets ENABLE is refused in cycle 26,712 and taken in
+cycle 26,715. The burst's last symbol should start in cycle 26,717 (c7 in
+26,724) and its beat, with ``tlast``, should be valid in cycle 26,759. No
+``corr_all_symbol_c7`` comes for it and the beat never leaves, so the decoder
+would see a frame without ``tlast``. The correlator checker's
+``a_chip_order`` fails at cycle 28,572 on the next burst's first chip, and
+every later symbol is one off. The interface chapter (Where requests meet)
+allows the write once STATUS reads IDLE and has the burst emit all its beats.
+The same happens on every seed.
 
 With ``rst_n`` low from time zero and no edge on it, the reset flops keep
 their random start state until the first clock edge. On seeds 13, 14, 16 and
@@ -590,8 +610,7 @@ the design agree on every record, so this is the algorithm's behaviour and
 not a difference of the design. Its cause has not been analysed.
 
 These cases of the interface chapter have no top-level test: THRESH written
-while the detector runs, a write that sets ENABLE in the cycle a burst ends
-in IDLE, a read of FREQ_EST, AMPLITUDE, NOISE_SUM or GAIN in the cycle they
+while the detector runs, a read of FREQ_EST, AMPLITUDE, NOISE_SUM or GAIN in the cycle they
 are loaded, bursts of 1,008 symbols, repetition counts and gains other
 than the defaults in a burst (except P = 5 in ``requests``), and the counters
 at 2^32. The chain with the gf64 decoder is not built.
