@@ -597,7 +597,7 @@ are still those of the start state. On seeds 6 and 12 the ports are closed,
 but unit checkers fail at the first edge (``a_chip_order`` of the correlator,
 ``a_ending_in_burst`` of the control), because ``rst_sync_n`` is still high
 there. From the first edge on, the ports are closed. With a falling edge on
-``rst_n``, as in the other ten tests, the ports were closed at every edge in
+``rst_n``, as in the other eleven tests, the ports were closed at every edge in
 reset on all 20 seeds. The interface chapter (section Reset) requires them
 low whenever ``rst_n`` is low.
 
