@@ -395,8 +395,9 @@ that sample's crossing, 15 cycles after the accept, and a register write that
 the block takes reaches the model after that cycle's sample. A write in the
 cycle of a detection is therefore seen by the model as the interface chapter
 says the block sees it, and the configuration sampled at detection needs no
-other alignment. A write that sets CTRL.ENABLE from clear restarts the model
-and drops the samples in flight. Clearing ENABLE stops the model at once in
+other alignment. A write that sets CTRL.ENABLE from clear restarts the model,
+once the model has taken the samples accepted before the write if a burst is
+still running on. Clearing ENABLE stops the model at once in
 SEARCH, or at the end of the burst in progress.
 
 .. list-table:: Compared with the model
@@ -412,7 +413,8 @@ SEARCH, or at the end of the burst in progress.
        ``decide_corr_winner_c15``, ``decide_timing_product_c25`` (in c25),
        ``decide_timing_error_c26``, ``decide_carrier_error_c33``,
        ``timing_nco_*_s10``, ``carrier_nco_*_s10``
-   * - Every detection: detection sample k_0, peak k* and quarter q,
+   * - Every detection (a crossing while ``ctrl_state`` is SEARCH): detection
+       sample k_0, peak k* and quarter q,
        frequency estimate theta, M_S, initial phase and timing scale, Z,
        A_q, S_v, the signal test and G, the end cause, the marker repetition
        and the last strobe's sample
