@@ -19,7 +19,10 @@ module fk_reset_sync (
     end
   end
 
-  assign rst_sync_n = sync_q[SYNC_STAGES-1];
+  // Both outputs also take the reset level itself. A reset that begins
+  // without a falling edge, as at power-up, would otherwise leave them at the
+  // flops' start values until the first clock edge.
+  assign rst_sync_n = sync_q[SYNC_STAGES-1] && rst_n;
 
   // port gate, one cycle behind the internal reset
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -30,8 +33,6 @@ module fk_reset_sync (
     end
   end
 
-  // A reset that starts with the synchronizer's last stage already low gives
-  // the gate no falling edge, so the gate is qualified by that level too.
   assign ports_open = ports_open_q && rst_sync_n;
 
 endmodule
