@@ -689,50 +689,32 @@ Results
    * - Run
      - Result
    * - ``make test-demod-top`` (SEED = 7)
-     - 11 of 12 passed and ``enable_at_end`` failed as a listed known issue,
-       9 s with the build on two jobs. ``random``: 2,788
-       repetitions and symbols, 26 detections and 2,079 beats compared, each
-       beat at exactly T_in + 57. ``backpressure``: 3 overflows and 2
-       stand-ins, 65 beats at exactly T_in + 57 with the buffer empty and 4
-       later behind pending beats. ``requests``: 5,978 STATUS reads, 2 of
-       them in a cycle in which the state changed. ``noise``: no detection on noise at the
-       default threshold, 14 false detections at THRESH = 300, no beat from
-       them, and the burst after them received. Shortest symbol 127 cycles
-       at one sample a clock.
+     - 12 of 12 passed. ``random``: 2,788 repetitions and symbols, 26
+       detections and 2,079 beats compared, each beat at exactly T_in + 57.
+       ``backpressure``: 3 overflows and 2 stand-ins, 65 beats at exactly
+       T_in + 57 with the buffer empty and 4 later behind pending beats.
+       ``requests``: 5,978 STATUS reads, 2 of them in a cycle in which the
+       state changed. ``noise``: no detection on noise at the default
+       threshold, 14 false detections at THRESH = 300, no beat from them,
+       and the burst after them received. Shortest symbol 127 cycles at one
+       sample a clock.
    * - ``make test-demod-sweep`` (seeds 1 to 20, 12 tests each)
-     - 212 of 240 passed, 0 failed, 28 listed known issues:
-       ``enable_at_end`` on every seed, ``power_up`` on seeds 6, 12, 13, 14,
-       16 and 18 and ``strong_step`` on seeds 11 and 15. 1 minute 39 s on
-       two jobs. The runs that reached their end, ``enable_at_end`` left
-       out, compared
-       100,111 repetitions and symbols, 1,203 detections and 67,726 beats
-       (40 stand-ins). 66,986 beats were valid at exactly T_in + 57 with the
-       buffer empty, and 80 behind pending beats, none early.
+     - 238 of 240 passed, 0 failed, 2 listed known issues (``strong_step``
+       on seeds 11 and 15), 1 minute 50 s on four jobs. The 240 runs
+       compared 106,019 repetitions and symbols, 1,272 detections and 71,884
+       beats (40 stand-ins). 71,124 beats were valid at exactly T_in + 57
+       with the buffer empty, and 80 behind pending beats, none early.
 
-In ``enable_at_end`` with SEED = 7, the last sample of the second burst is
-accepted in cycle 26,702, the block leaves PAYLOAD for IDLE after cycle
-26,712, the write that sets ENABLE is refused in cycle 26,712 and taken in
-cycle 26,715. The burst's last symbol should start in cycle 26,717 (c7 in
-26,724) and its beat, with ``tlast``, should be valid in cycle 26,759. No
-``corr_all_symbol_c7`` comes for it and the beat never leaves, so the decoder
-would see a frame without ``tlast``. The correlator checker's
-``a_chip_order`` fails at cycle 28,572 on the next burst's first chip, and
-every later symbol is one off. The interface chapter (Where requests meet)
-allows the write once STATUS reads IDLE and has the burst emit all its beats.
-The same happens on every seed.
-
-With ``rst_n`` low from time zero and no edge on it, the reset flops keep
-their random start state until the first clock edge. On seeds 13, 14, 16 and
-18 ``s_axis_tready`` and ``m_axis_tvalid`` (and ``pready`` on 13 and 16) are
-high 1 ns after time zero, with ``rst_sync_n`` and ``ports_open`` high, and
-``a_closed_in_reset`` fails at the first rising edge, where the sampled values
-are still those of the start state. On seeds 6 and 12 the ports are closed,
-but unit checkers fail at the first edge (``a_chip_order`` of the correlator,
-``a_ending_in_burst`` of the control), because ``rst_sync_n`` is still high
-there. From the first edge on, the ports are closed. With a falling edge on
-``rst_n``, as in the other eleven tests, the ports were closed at every edge in
-reset on all 20 seeds. The interface chapter (section Reset) requires them
-low whenever ``rst_n`` is low.
+Two tests found faults of the design, which are fixed and now pass on every
+seed of the sweep. In ``enable_at_end``, a write that set ENABLE in the
+cycles just after a burst that ran on had ended in IDLE restarted the
+carrier unit while the burst's last chips were still in its pipeline, so the
+last beat and its ``tlast`` never left (the design-review chapter gives the
+case). In ``power_up``, where ``rst_n`` is low from time zero with no edge
+on it, the ports and the internal reset followed the flops' random start
+state until the first clock edge, so the port checker or a unit checker
+failed at that edge on 6 of 20 seeds. The reset synchronizer now qualifies
+both its internal reset and its port gate by the level of ``rst_n``.
 
 In ``strong_step`` on seeds 11 and 15, the second burst, 12 dB weaker than
 the first and 300 samples after its last chip, is detected 1 (seed 15) or
@@ -746,4 +728,5 @@ These cases of the interface chapter have no top-level test: THRESH written
 while the detector runs, a read of FREQ_EST, AMPLITUDE, NOISE_SUM or GAIN in the cycle they
 are loaded, bursts of 1,008 symbols, repetition counts and gains other
 than the defaults in a burst (except P = 5 in ``requests``), and the counters
-at 2^32. The chain with the gf64 decoder is not built.
+at 2^32. The chain with the gf64 decoder has its own testbench (see Chain
+test).
