@@ -27,6 +27,7 @@ typedef struct {
   int gap;
   int corners;
   int first;
+  int acquire;
   fk_dm_config_t cfg;
   int verbose;
 } run_t;
@@ -37,7 +38,19 @@ typedef struct {
   long missed;
   long false_detects;
   long marker_errors;
+  long marker_early;
+  long marker_late;
+  long marker_frame_errors;
+  long missed_undetected;
+  long missed_signal;
+  long missed_timeout;
+  long missed_other;
+  long late_detections;
+  long burst_detects;
+  long burst_signal_fails;
+  long redetected;
   long noise_beats;
+  long ratio_below[3];
   long symbol_errors;
   long tested;
   double ratio_sum;
@@ -55,6 +68,56 @@ static uint64_t mix(uint64_t x) {
 static double uniform(uint64_t *key) {
   *key = mix(*key);
   return (*key >> 11) * (1.0 / 9007199254740992.0);
+}
+
+#define RECORDS 128
+#define ENDS 8
+#define ACQUIRE_SYMBOLS 8
+
+typedef struct {
+  int state;
+  int rep;
+  int re;
+  int im;
+} record_t;
+
+static const char *end_names[] = {"payload", "signal test", "timeout"};
+static const double ratio_marks[3] = {2.5, 2.75, 3.0};
+
+static double ratio_of(const run_t *run, const fk_dm_burst_t *b) {
+  double a = (double)b->amp_sum / run->cfg.amp_reps;
+  double v = (double)b->noise_sum / (63.0 * run->cfg.amp_reps);
+  return v > 0.0 ? a / sqrt(v) : 0.0;
+}
+
+/* burst chip at filtered sample n */
+static double chip_at(const fk_dm_wave_t *wave, double n) {
+  return (n - wave->start) * 0.5 * (1.0 + wave->ppm * 1e-6);
+}
+
+static void log_detection(const run_t *run, const fk_dm_wave_t *wave, const fk_dm_burst_t *b,
+                          const record_t *records, int count) {
+  int reps = run->cfg.pre_reps;
+  double chip = chip_at(wave, (double)b->peak_sample);
+  int rep = (int)floor((chip - 63.0) / 64.0 + 0.5);
+  double truth = wave->freq * 4194304.0;
+  /* carrier phase at the first correlator chip, in cycles */
+  double first = chip_at(wave, (double)b->peak_sample + 258.0);
+  double phase = wave->phase / (2.0 * PI) + wave->freq * first;
+  double nco = (double)b->init_phase / 16777216.0;
+  double error = fmod(nco - phase + 8.5, 1.0) - 0.5;
+  const char *end = b->end >= 0 && b->end <= 2 ? end_names[b->end] : "open";
+  printf("#   detection: cross %lld peak %lld at rep %d chip %+.2f quarter %+d theta %d (true %.0f)"
+         " phase error %+.3f cycle A %.0f A/sigma %.2f end %s marker %d (expected %d)\n",
+         (long long)b->cross_sample, (long long)b->peak_sample, rep, chip - (64.0 * rep + 63.0),
+         b->peak_quarter, b->freq_est, truth, error, (double)b->amp_sum / run->cfg.amp_reps,
+         ratio_of(run, b), end, b->marker_rep, reps - 2 - rep);
+  printf("#     c(0), estimate (e) and marker (m) repetitions:");
+  for (int i = 0; i < count; i++) {
+    if (records[i].state < FK_DM_ESTIMATE) continue;
+    printf(" %c%d%+d", records[i].state == FK_DM_MARKER ? 'm' : 'e', records[i].re, records[i].im);
+  }
+  printf("\n");
 }
 
 static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
@@ -91,38 +154,63 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     wave.start = run->gap + 2.0 * FK_DM_CHIPS * uniform(&key);
     wave.level = run->level_low * pow(run->level_high / run->level_low, uniform(&key));
     wave.reps = reps;
-    wave.symbols = n;
+    wave.symbols = run->acquire ? ACQUIRE_SYMBOLS : n;
     wave.data = x;
     wave.seed = mix(key);
-    int64_t count = (int64_t)ceil(fk_dm_wave_chip_time(&wave, (reps + 2 + n) * FK_DM_CHIPS)) +
-                    run->gap;
+    /* without a payload, room for a late marker or a timeout on the noise after the burst */
+    int span = run->acquire ? 2 * reps + 24 : reps + 2 + n;
+    int64_t count = (int64_t)ceil(fk_dm_wave_chip_time(&wave, span * FK_DM_CHIPS)) + run->gap;
     if (count > cap) count = cap;
     fk_dm_wave_samples(&wave, count, in_i, in_q);
 
     /* ideal metrics on the same codeword */
-    fk_chan_awgn_real(run->code, x, ebn0, mix(key ^ 0x5555), ideal, NULL);
     fk_status_t status;
-    fk_decode_core(&run->field, &run->tables, run->imax, run->tau, ideal, NULL, dec, &status);
     int wrong = 0;
-    for (int i = 0; i < n; i++) wrong += dec[i] != x[i];
-    t->ideal_errors += wrong != 0;
+    if (!run->acquire) {
+      fk_chan_awgn_real(run->code, x, ebn0, mix(key ^ 0x5555), ideal, NULL);
+      fk_decode_core(&run->field, &run->tables, run->imax, run->tau, ideal, NULL, dec, &status);
+      for (int i = 0; i < n; i++) wrong += dec[i] != x[i];
+      t->ideal_errors += wrong != 0;
+    }
 
     fk_dm_restart(dm, &run->cfg);
     int beats = 0;
     int last_seen = 0;
     int marker_bad = 0;
-    fk_dm_burst_t ended[8];
+    int marker_offset = 0;
+    fk_dm_burst_t ended[ENDS];
+    record_t records[ENDS][RECORDS];
+    int counts[ENDS] = {0};
     int ends = 0;
     double first_chip = fk_dm_wave_chip_time(&wave, (reps + 2) * FK_DM_CHIPS);
     for (int64_t m = 0; m < count; m++) {
       int events = fk_dm_sample(dm, in_i[m], in_q[m]);
-      if ((events & FK_DM_EV_BURST) && ends < 8) ended[ends++] = *fk_dm_last_burst(dm);
+      if (events & FK_DM_EV_SYMBOL && ends < ENDS) {
+        const fk_dm_symbol_t *sym = fk_dm_last_symbol(dm);
+        if (!sym->beat && counts[ends] < RECORDS) {
+          record_t *r = &records[ends][counts[ends]++];
+          r->state = sym->state;
+          r->rep = sym->rep;
+          r->re = sym->corr_re[0];
+          r->im = sym->corr_im[0];
+        }
+      }
+      if ((events & FK_DM_EV_BURST) && ends < ENDS) ended[ends++] = *fk_dm_last_burst(dm);
       if (!(events & FK_DM_EV_SYMBOL)) continue;
       const fk_dm_symbol_t *sym = fk_dm_last_symbol(dm);
       if (!sym->beat) continue;
       if (sym->symbol == 0 && !last_seen && beats == 0) {
         double at = (double)sym->tau / (double)(1 << 24);
         marker_bad = fabs(at - first_chip) > 4.0;
+        marker_offset = (int)floor(chip_at(&wave, at) / 64.0 - (reps + 2) + 0.5);
+        if (run->acquire) {
+          if (ends < ENDS) {
+            ended[ends] = *fk_dm_last_burst(dm);
+            ended[ends++].end = FK_DM_END_PAYLOAD;
+          }
+          beats = 1;
+          break;
+        }
       }
       if (beats < n && !last_seen) {
         memcpy(chan + beats * 64, sym->metric, sizeof(int) * 64);
@@ -143,49 +231,82 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     fk_dm_counters_t counters;
     fk_dm_counters(dm, &counters);
     t->false_detects += counters.false_detects;
+
+    /* detections on the burst's preamble and marker, against noise before or after it */
+    double preamble_end = fk_dm_wave_chip_time(&wave, (reps + 2) * FK_DM_CHIPS);
+    int on_burst = 0;
+    int last_on_burst = -1;
+    int failed_on_burst = 0;
     for (int e = 0; e < ends; e++) {
-      /* A / sigma of every detection that reached the signal test */
       if (ended[e].amp_sum == 0 && ended[e].noise_sum == 0) continue;
-      double a = (double)ended[e].amp_sum / run->cfg.amp_reps;
-      double v = (double)ended[e].noise_sum / (63.0 * run->cfg.amp_reps);
-      double ratio = v > 0.0 ? a / sqrt(v) : 0.0;
+      double ratio = ratio_of(run, &ended[e]);
       t->tested++;
       t->ratio_sum += ratio;
       t->ratio_sq += ratio * ratio;
       if (ratio < t->ratio_min) t->ratio_min = ratio;
     }
-    if (run->verbose > 2) {
-      printf("# burst %d: freq %.5f (theta %.0f) ppm %.1f level %.3f start %.2f\n", b, wave.freq,
-             wave.freq * 4194304.0, wave.ppm, wave.level, wave.start);
-      for (int e = 0; e < ends; e++) {
-        double a = (double)ended[e].amp_sum / run->cfg.amp_reps;
-        double v = (double)ended[e].noise_sum / (63.0 * run->cfg.amp_reps);
-        printf("#   detection: cross %lld peak %lld theta %d A %.1f sigma2 %.1f snr %.2f marker %d"
-               " end %d\n",
-               (long long)ended[e].cross_sample, (long long)ended[e].peak_sample,
-               ended[e].freq_est, a, v, v > 0.0 ? a * a / v : 0.0, ended[e].marker_rep,
-               ended[e].end);
+    for (int e = 0; e < ends; e++) {
+      double peak = (double)ended[e].peak_sample;
+      if (peak < wave.start - 128.0 || peak > preamble_end) continue;
+      if (on_burst == 0) {
+        int rep = (int)floor((chip_at(&wave, peak) - 63.0) / 64.0 + 0.5);
+        int room = reps - (run->cfg.pull_reps + run->cfg.amp_reps + 3);
+        t->late_detections += rep > room;
+      }
+      on_burst++;
+      last_on_burst = e;
+      t->burst_detects++;
+      if (ended[e].end == FK_DM_END_SIGNAL_TEST) {
+        t->burst_signal_fails++;
+        failed_on_burst = 1;
+      }
+      if (ended[e].end != FK_DM_END_SIGNAL_TEST) {
+        double ratio = ratio_of(run, &ended[e]);
+        for (int k = 0; k < 3; k++) t->ratio_below[k] += ratio < ratio_marks[k];
       }
     }
-    int got = beats == n && last_seen;
+    int got = run->acquire ? beats > 0 : beats == n && last_seen;
+    t->redetected += got && failed_on_burst;
+    const char *verdict = NULL;
     if (!got) {
       t->missed++;
       t->chain_errors++;
-      if (run->verbose) {
-        printf("# burst %d missed: beats %d, detects %u, false %u\n", b, beats, counters.detects,
-               counters.false_detects);
+      if (last_on_burst < 0) {
+        t->missed_undetected++;
+        verdict = "missed, not detected";
+      } else if (ended[last_on_burst].end == FK_DM_END_SIGNAL_TEST) {
+        t->missed_signal++;
+        verdict = "missed at the signal test";
+      } else if (ended[last_on_burst].end == FK_DM_END_TIMEOUT) {
+        t->missed_timeout++;
+        verdict = "missed, marker timeout";
+      } else {
+        t->missed_other++;
+        verdict = "missed";
       }
-      continue;
+    } else {
+      t->marker_errors += marker_bad;
+      t->marker_early += marker_bad && marker_offset < 0;
+      t->marker_late += marker_bad && marker_offset > 0;
+      if (!run->acquire) {
+        fk_decode_core(&run->field, &run->tables, run->imax, run->tau, chan, NULL, dec, &status);
+        wrong = 0;
+        for (int i = 0; i < n; i++) wrong += dec[i] != x[i];
+        t->chain_errors += wrong != 0;
+      }
+      t->marker_frame_errors += wrong && marker_bad;
+      if (marker_bad) verdict = "marker at the wrong repetition";
+      else if (wrong) verdict = "frame error";
+      else if (run->verbose > 1) verdict = run->acquire ? "marker found" : "decoded";
     }
-    t->marker_errors += marker_bad;
-    fk_decode_core(&run->field, &run->tables, run->imax, run->tau, chan, NULL, dec, &status);
-    wrong = 0;
-    for (int i = 0; i < n; i++) wrong += dec[i] != x[i];
-    t->chain_errors += wrong != 0;
-    if (run->verbose > 1 || (run->verbose && wrong)) {
-      printf("# burst %d: %s, freq %.5f ppm %.1f level %.3f start %.2f phase %.2f marker %s\n", b,
-             wrong ? "frame error" : "decoded", wave.freq, wave.ppm, wave.level, wave.start,
-             wave.phase, marker_bad ? "wrong" : "right");
+
+    if (verdict && run->verbose) {
+      printf("# burst %d: %s, freq %.5f ppm %.1f level %.3f start %.2f phase %.2f", b, verdict,
+             wave.freq, wave.ppm, wave.level, wave.start, wave.phase);
+      if (got) printf(" payload %+d reps", marker_offset);
+      printf(" beats %d detects %u false %u\n", beats, counters.detects, counters.false_detects);
+      for (int e = 0; e < ends; e++) log_detection(run, &wave, &ended[e], records[e], counts[e]);
+      fflush(stdout);
     }
   }
   fk_dm_free(dm);
@@ -274,7 +395,8 @@ static void usage(void) {
   fprintf(stderr,
           "usage: dmfer --code FILE --ebn0 START:STEP:STOP|LIST [--frames N] [--imax N]\n"
           "             [--seed N] [--freq MAX] [--ppm MAX] [--level LOW:HIGH] [--gap N]\n"
-          "             [--thresh N] [--reps R] [--gain INDEX:MANT:SHIFT] [--corners 0|1]\n"
+          "             [--thresh N] [--reps R] [--det K] [--pull P] [--amp K]\n"
+          "             [--gain INDEX:MANT:SHIFT] [--corners 0|1] [--acquire 0|1]\n"
           "             [--first BURST] [--verbose 0 to 4]\n"
           "       dmfer --noise SAMPLES [--thresh N] [--seed N]\n");
   exit(2);
@@ -324,6 +446,12 @@ int main(int argc, char **argv) {
       run.cfg.thresh = atoi(val);
     } else if (!strcmp(opt, "--reps")) {
       run.cfg.pre_reps = atoi(val);
+    } else if (!strcmp(opt, "--det")) {
+      run.cfg.det_reps = atoi(val);
+    } else if (!strcmp(opt, "--pull")) {
+      run.cfg.pull_reps = atoi(val);
+    } else if (!strcmp(opt, "--amp")) {
+      run.cfg.amp_reps = atoi(val);
     } else if (!strcmp(opt, "--gain")) {
       int index, mant, shift;
       if (sscanf(val, "%d:%d:%d", &index, &mant, &shift) != 3 || index < 0 ||
@@ -334,6 +462,8 @@ int main(int argc, char **argv) {
       run.cfg.gain_shift[index] = shift;
     } else if (!strcmp(opt, "--first")) {
       run.first = atoi(val);
+    } else if (!strcmp(opt, "--acquire")) {
+      run.acquire = atoi(val);
     } else if (!strcmp(opt, "--corners")) {
       run.corners = atoi(val);
     } else if (!strcmp(opt, "--noise")) {
@@ -350,6 +480,14 @@ int main(int argc, char **argv) {
   }
   if (!path || points < 1 || run.bursts < 1 || run.imax < 1 || run.imax > 15) usage();
   if (run.level_low <= 0.0 || run.level_high < run.level_low || run.gap < 64) usage();
+  const fk_dm_config_t *cfg = &run.cfg;
+  if (cfg->det_reps < 1 || cfg->det_reps > FK_DM_REPS_MAX || cfg->pull_reps < 1 ||
+      cfg->pull_reps > FK_DM_REPS_MAX || cfg->amp_reps < 1 || cfg->amp_reps > FK_DM_REPS_MAX ||
+      cfg->pre_reps > FK_DM_PRE_MAX ||
+      cfg->pre_reps < cfg->det_reps + cfg->pull_reps + cfg->amp_reps + 10) {
+    fprintf(stderr, "dmfer: R must be at least K_det + P + K_a + 10\n");
+    return 2;
+  }
 
   run.code = fk_chan_code_load(path);
   if (run.code < 0) return 2;
@@ -369,15 +507,22 @@ int main(int argc, char **argv) {
   run.tau = run.tables.mb * run.field.z;
   run.cfg.burst_syms = run.n;
 
-  printf("# code %s: N %d, rate %.4f, imax %d, R %d, threshold %d, seed %llu\n", path, run.n,
-         fk_chan_rate(run.code), run.imax, run.cfg.pre_reps, run.cfg.thresh,
-         (unsigned long long)run.seed);
+  printf("# code %s: N %d, rate %.4f, imax %d, R %d, K_det %d, P %d, K_a %d, threshold %d,"
+         " seed %llu\n",
+         path, run.n, fk_chan_rate(run.code), run.imax, run.cfg.pre_reps, run.cfg.det_reps,
+         run.cfg.pull_reps, run.cfg.amp_reps, run.cfg.thresh, (unsigned long long)run.seed);
   printf("# offsets: frequency %s +-%g of the chip rate, clock %s +-%g ppm, level %g to %g\n",
          run.corners ? "at" : "within", run.freq_max, run.corners ? "at" : "within", run.ppm_max,
          run.level_low, run.level_high);
-  printf("# %7s %8s %8s %11s %11s %8s %8s %8s %8s %10s %8s %8s %8s\n", "ebn0_db", "ecn0_db",
-         "bursts", "fer_chain", "fer_ideal", "missed", "false", "marker", "extra", "ser_chain",
-         "a_sigma", "sd", "min");
+  if (run.acquire) {
+    printf("# acquisition only: %d payload symbols, no decoding\n", ACQUIRE_SYMBOLS);
+    printf("# %7s %8s %8s %8s %8s %8s %8s %8s %8s\n", "ebn0_db", "ecn0_db", "bursts", "missed",
+           "false", "marker", "a_sigma", "sd", "min");
+  } else {
+    printf("# %7s %8s %8s %11s %11s %8s %8s %8s %8s %10s %8s %8s %8s\n", "ebn0_db", "ecn0_db",
+           "bursts", "fer_chain", "fer_ideal", "missed", "false", "marker", "extra", "ser_chain",
+           "a_sigma", "sd", "min");
+  }
   fflush(stdout);
   for (int p = 0; p < points; p++) {
     tally_t t;
@@ -385,12 +530,26 @@ int main(int argc, char **argv) {
     double received = (double)(run.bursts - t.missed) * run.n;
     double mean = t.tested ? t.ratio_sum / t.tested : 0.0;
     double sd = t.tested ? sqrt(fmax(0.0, t.ratio_sq / t.tested - mean * mean)) : 0.0;
-    printf("  %7.3f %8.3f %8d %11.4e %11.4e %8ld %8ld %8ld %8ld %10.4e %8.3f %8.3f %8.3f\n",
-           ebn0[p], fk_dm_wave_ecn0(ebn0[p], fk_chan_rate(run.code)), run.bursts,
-           (double)t.chain_errors / run.bursts, (double)t.ideal_errors / run.bursts, t.missed,
-           t.false_detects, t.marker_errors, t.noise_beats,
-           received > 0 ? t.symbol_errors / received : 0.0, mean, sd,
-           t.tested ? t.ratio_min : 0.0);
+    double ecn0 = fk_dm_wave_ecn0(ebn0[p], fk_chan_rate(run.code));
+    if (run.acquire) {
+      printf("  %7.3f %8.3f %8d %8ld %8ld %8ld %8.3f %8.3f %8.3f\n", ebn0[p], ecn0, run.bursts,
+             t.missed, t.false_detects, t.marker_errors, mean, sd, t.tested ? t.ratio_min : 0.0);
+    } else {
+      printf("  %7.3f %8.3f %8d %11.4e %11.4e %8ld %8ld %8ld %8ld %10.4e %8.3f %8.3f %8.3f\n",
+             ebn0[p], ecn0, run.bursts, (double)t.chain_errors / run.bursts,
+             (double)t.ideal_errors / run.bursts, t.missed, t.false_detects, t.marker_errors,
+             t.noise_beats, received > 0 ? t.symbol_errors / received : 0.0, mean, sd,
+             t.tested ? t.ratio_min : 0.0);
+    }
+    printf("#   missed: %ld not detected, %ld at the signal test, %ld marker timeouts, %ld other;"
+           " marker %ld early, %ld late, %ld of them frame errors\n",
+           t.missed_undetected, t.missed_signal, t.missed_timeout, t.missed_other, t.marker_early,
+           t.marker_late, t.marker_frame_errors);
+    printf("#   detections on bursts %ld, %ld failed the signal test, %ld bursts found again,"
+           " %ld first found too late for the marker;"
+           " A/sigma below 2.5 %ld, 2.75 %ld, 3.0 %ld\n",
+           t.burst_detects, t.burst_signal_fails, t.redetected, t.late_detections,
+           t.ratio_below[0], t.ratio_below[1], t.ratio_below[2]);
     fflush(stdout);
   }
   return 0;
