@@ -542,9 +542,11 @@ int main(int argc, char **argv) {
              t.tested ? t.ratio_min : 0.0);
     }
     printf("#   missed: %ld not detected, %ld at the signal test, %ld marker timeouts, %ld other;"
-           " marker %ld early, %ld late, %ld of them frame errors\n",
+           " marker %ld early, %ld late",
            t.missed_undetected, t.missed_signal, t.missed_timeout, t.missed_other, t.marker_early,
-           t.marker_late, t.marker_frame_errors);
+           t.marker_late);
+    if (!run.acquire) printf(", %ld of them frame errors", t.marker_frame_errors);
+    printf("\n");
     printf("#   detections on bursts %ld, %ld failed the signal test, %ld bursts found again,"
            " %ld first found too late for the marker;"
            " A/sigma below 2.5 %ld, 2.75 %ld, 3.0 %ld\n",
