@@ -544,127 +544,148 @@ Model programs
        errors, beats outside a burst, the payload's symbol error rate and the
        mean, spread and lowest A / sigma at the signal test.
        ``DMFER_ARGS`` passes ``--freq``, ``--ppm``, ``--level LOW:HIGH``,
-       ``--thresh``, ``--reps``, ``--gain INDEX:MANT:SHIFT`` or
-       ``--noise SAMPLES`` (noise alone at three levels, with the count of
-       samples above several thresholds).
+       ``--thresh``, ``--reps``, ``--det``, ``--pull``, ``--amp`` (checked
+       against the repetition-sum rule), ``--gain INDEX:MANT:SHIFT``,
+       ``--corners 1`` (both offsets at the ends of their ranges),
+       ``--acquire 1`` (bursts of 8 payload symbols, each stopped at its first
+       payload beat and not decoded, about 30 times faster), ``--verbose 1``
+       (a log line of every failing burst) or ``--noise SAMPLES`` (noise
+       alone at three levels, with the count of samples above several
+       thresholds). Missed bursts are split by cause (no detection, signal
+       test, marker timeout) and marker errors into early and late.
 
 Measured performance
 --------------------
 
-The figures below come from the model at the default configuration. Each row
-gives the make target that produced it. A point of the chain runs has 300
-bursts, far fewer than the 20,000 that the chain-loss and missed-burst targets
-ask for, so these runs show the design working and the size of the loss but do
-not establish the targets.
+The figures below come from the model at the default configuration. A burst
+through the whole chain takes about 0.3 s of one core, so the chain runs have
+2,000 to 6,000 bursts a point, not the 20,000 that the chain-loss target asks
+for. The missed-burst and marker counts come from runs with ``--acquire 1``
+at 20,000 bursts, in which detection, the signal test and the marker test
+see the same samples as in a chain run of the same seed.
 
-.. list-table:: Chain runs, random offsets (``make dmfer EBN0=1.2:0.2:2.0 FRAMES=300``)
+.. list-table:: Chain runs, random offsets (``make dmfer EBN0=x FRAMES=n DMFER_SEED=s``)
    :header-rows: 1
 
    * - Eb/N0
+     - Bursts (seeds)
      - FER, chain
      - FER, ideal metrics
      - Missed
-     - False detections
      - Marker errors
      - Symbol error rate
      - Mean A / sigma
-   * - 1.2 dB
-     - 0.710
-     - 0.293
-     - 1
-     - 2
-     - 1
-     - 0.171
-     - 3.34
    * - 1.4 dB
-     - 0.170
-     - 0.010
-     - 0
-     - 0
+     - 2,000 (15)
+     - 0.164
+     - 0.016
      - 1
-     - 0.151
-     - 3.41
+     - 1
+     - 0.149
+     - 3.43
+   * - 1.5 dB
+     - 5,000 (13, 17)
+     - 0.047
+     - 0.0036
+     - 1
+     - 1
+     - 0.140
+     - 3.46
    * - 1.6 dB
-     - 0.010
+     - 6,000 (11, 12)
+     - 0.0108
+     - 0.00067
+     - 2
+     - 3
+     - 0.132
+     - 3.51
+   * - 1.7 dB
+     - 5,000 (14, 16)
+     - 0.0034
      - 0
      - 0
-     - 0
-     - 0
-     - 0.131
-     - 3.55
-   * - 1.8 dB
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.115
-     - 3.59
-   * - 2.0 dB
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0.101
-     - 3.69
+     - 2
+     - 0.124
+     - 3.57
 
 Interpolated on the logarithm of the FER, the chain reaches FER 1e-2 at
-1.60 dB and the decoder on ideal metrics at 1.40 dB, a loss of about 0.2 dB
-against the target of 1.0 dB. No burst was missed at 1.6 dB and above in
-these runs, but the longer run at 1.6 dB below missed 2 of 2,000, which is
-the missed-burst limit of 1e-3 itself.
+1.61 dB and the decoder on ideal metrics at 1.43 dB, a loss of 0.18 dB
+against the target of 1.0 dB. At the worst offsets
+(``make dmfer EBN0=1.6 FRAMES=3000 DMFER_SEED=21 DMFER_ARGS="--corners 1"``)
+the chain FER at 1.6 dB is 0.0157 against 0.00067, with 4 bursts missed and
+5 marker errors.
+
+.. list-table:: Missed bursts and marker errors, 20,000 bursts (``make dmfer EBN0=x FRAMES=20000 DMFER_SEED=s DMFER_ARGS="--acquire 1"``)
+   :header-rows: 1
+
+   * - Run
+     - Missed (signal test, marker timeout)
+     - Marker errors (early, late)
+     - First detection after repetition 15
+     - A / sigma, mean and deviation
+   * - 1.6 dB, random offsets, seed 31
+     - 5 = 2.5e-4 (3, 2)
+     - 8 (2, 6)
+     - 1
+     - 3.51, 0.39
+   * - 1.6 dB, worst offsets (``--corners 1``), seed 32
+     - 11 = 5.5e-4 (10, 1)
+     - 22 (7, 15)
+     - 9
+     - 3.50, 0.40
+   * - 1.4 dB, random offsets, seed 33
+     - 8 = 4e-4 (5, 3)
+     - 22 (4, 18)
+     - 2
+     - 3.43, 0.39
+
+No burst was missed for want of a detection. The missed-burst target (at most
+1e-3 at the chain's FER 1e-2 point) is met at random and at the worst
+offsets.
 
 .. list-table:: Other runs
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``make dmfer EBN0=1.4,1.8 FRAMES=300 DMFER_ARGS="--corners 1"``
-       (frequency offset at +/-0.4 % and clock offset at +/-100 ppm)
-     - 1.4 dB: chain FER 0.203 against 0.003 on ideal metrics, no burst
-       missed, no false detection, one marker error. 1.8 dB: chain FER 0, no
-       burst missed, no false detection.
-   * - ``make dmfer EBN0=1.6 FRAMES=1000 DMFER_SEED=2``
-     - Chain FER 0.008 against 0.001 on ideal metrics, no burst missed, no
-       false detection, no marker error. Mean A / sigma 3.50, standard
-       deviation 0.39, lowest 2.05 against S = 2.
-   * - ``make dmfer EBN0=1.6 FRAMES=2000 DMFER_SEED=3``
-     - Chain FER 0.0105 against 0 on ideal metrics, 2 bursts missed, each
-       after two detections that ended false, and 3 marker errors. This run
-       was made while the program did not add up false detections, so others
-       are not known. Mean A / sigma 3.51, standard deviation 0.40, lowest
-       0.24.
+   * - ``make dmfer DMFER_SEED=2 DMFER_ARGS="--noise 200000000"`` (2e8
+       samples at each of the levels 1/16, 1/8 and 1/4)
+     - One detection in the 6e8 samples (at level 1/8), which ended as a
+       false detection with no beat. The statistic 64 abs(S) / E exceeded
+       2500 / 2^16 on 7, 16 and 0 samples at the three levels and
+       3000 / 2^16 on none. The target is at most one false detection in
+       1e7 samples.
    * - ``make dmfer EBN0=20 FRAMES=100`` (Ec/N0 +8.5 dB)
      - Chain FER 0, mean A / sigma 29.7. The decoder on ideal metrics fails
        every frame at this point, because unscaled metrics of 2 c(a) / N0
        clamp many rows at 63, which is the case that the cap 43 / A avoids.
-   * - ``make dmfer DMFER_ARGS="--noise 100000000"`` (1e8 samples at each
-       of the levels 1/16, 1/8 and 1/4)
-     - One detection in the 3e8 samples (at level 1/8), which ended as a
-       false detection with no beat. The statistic 64 abs(S) / E exceeded
-       2500 / 2^16 on 4, 17 and 4 samples at the three levels and
-       3000 / 2^16 on none. The target is at most one false detection in
-       1e7 samples.
    * - ``make dm-model-test``
      - 36 passed, 0 failed
 
 Limits
 ------
 
-* The signal test cannot hold both of its bounds below 1e-6 at K_a = 8. Noise
-  passes with probability exp(-S^2 K_a / 2), and a burst fails when its
-  measured A / sigma falls below S. Both below 1e-6 need a mean A / sigma of
-  about 3.7 with the spread seen here, while the ideal value at the operating
-  point is 3.54 and the runs measure 3.41 at 1.4 dB with a standard deviation
-  of 0.38. With S = 2 noise passes with probability 1.1e-7, and a normal fit
-  to the runs puts the failures of bursts at 1.4 dB near 1e-4.
-* The marker test takes the first two negative repetitions. Its miss
-  probability is about 2 Q(A / sigma) a burst, 7e-4 at 1.4 dB, and a missed
-  marker starts the payload in the wrong place. The runs above saw one marker
-  error in 300 bursts at 1.2 dB and one at 1.4 dB, and 3 in 2,000 at 1.6 dB,
-  more than that estimate. The marker errors at 1.6 dB alone are 15 % of the
-  chain's FER there.
+* A marker is found at the wrong repetition in 4e-4 to 1.1e-3 of bursts at
+  1.4 and 1.6 dB, where the design review asks for none. At these points a
+  repetition's A / sigma is about 3.5, so one Re c(0) takes the wrong sign now
+  and then: the last preamble repetition near zero gives an early marker, and
+  a first or second marker repetition at zero or above gives a late one or a
+  timeout. The three cases come in about equal numbers. With one repetition
+  seen at a time, the last preamble repetition and the first marker
+  repetition cannot be told apart by any threshold or count, so removing
+  these errors takes a look-ahead of one repetition or a longer marker. Late
+  first detections, whose ESTIMATE window covers the marker, add 1 to 9 of
+  20,000, and one burst at 1.4 dB locked 180 degrees off after the
+  acquisition loop left its phase near 90 degrees.
+* The signal test cannot hold both of its bounds below 1e-6 at K_a = 8.
+  Noise passes with probability (1 + 2 S^2 / 126)^(-63 K_a / 2), 1.8e-7 at
+  S = 2. Bursts at 1.4 dB failed it in 4 of 20,000 timely detections (2e-4),
+  and a normal fit of A / sigma gives 1.4e-4. Both bounds at 1e-6 need
+  S of 1.88 or more for noise and 1.56 or less for bursts.
+* A first detection that fails the signal test loses its burst, because the
+  next crossing comes at preamble repetition 22 or later.
+* At the worst offsets 4.5e-4 of bursts at 1.6 dB are first detected after
+  preamble repetition 15, and these are half of the missed bursts there.
 * The detector's frequency estimate at the operating point has a spread of
   about 0.18 rad a repetition. The acquisition loop removes it during PULL-IN
   and ESTIMATE, and its residual lowers A / sigma at the signal test.
