@@ -28,6 +28,7 @@ include dv/unit/dm/dm_unit.mk
 include dv/unit/dm/dm_front.mk
 include dv/unit/dm/dm_ctrl.mk
 include dv/tb/demod.mk
+include dv/tb/chain.mk
 
 .PHONY: python-env
 
@@ -45,6 +46,10 @@ model-test codes $(CODE_TABLES) test-top tb-codes coverage mutants mutants-ci: |
 
 # demodulator: its model's self-test, the unit testbenches and the top-level smoke run
 test-demod: dm-model-test test-dm-front test-dm-units test-dm-ctrl test-demod-top
+
+# the demodulator driving the gf64 decoder, against the two models in a chain
+.PHONY: test-chain
+test-chain: chain-tests
 
 # each build alone and with the bound checkers
 LINT_RUNS := $(VARIANTS) $(VARIANTS:%=%-check)
