@@ -186,6 +186,174 @@ These behaviours of the interface specification have no top-level test:
 * SEQ wrapping at 2^16 and the counters at 2^32. Reaching the wrap of SEQ
   takes 65,536 frames, and the testbench keeps the record of every frame.
 
+Chain test
+----------
+
+The chain testbench joins the burst demodulator to the gf64 build of the
+decoder as the shared-reset rule of the demodulator's interface requires: one
+clock and one ``rst_n`` for both blocks, and the demodulator's ``m_axis``
+wired directly to the decoder's ``s_axis``. The testbench drives both APB
+ports, the demodulator's sample stream and a sink with random backpressure on
+the decoder's output. The bound checkers of both blocks are compiled in, and
+the simulation starts from a random state (``+verilator+rand+reset+2``).
+
+After reset the testbench loads the small gf64 code of the test cases
+(``dv/tests/cases/gf64/small.json``, N = 252) into decoder slot 0 and
+``codes/r075.json`` (N = 1,008) into slot 1, then sets BURST_SYMS and
+CODE_SLOT for the first burst and CTRL.ENABLE. When the code changes from one
+burst to the next, both registers are written half way through the payload of
+the burst before, between its detection and the next one.
+
+Each burst carries a random codeword of its code and is made by the waveform
+generator of the demodulator model, with a random carrier phase, a random
+timing (the first chip anywhere within one symbol of samples), a frequency
+offset within +/-0.4 % of the chip rate, a clock offset within +/-100 ppm and
+a level between 1/16 and 1/4 of full scale. The first burst follows 1,600
+samples of noise, and every other burst follows a stretch of noise alone of
+2,000 to 6,000 samples.
+
+Every sample that the demodulator accepts goes in the same cycle to the
+demodulator model, and every frame that the model completes goes through the
+decoder model with the code of its slot. The testbench checks:
+
+* every beat on the link (metrics, ``tlast`` and ``tuser``) against the
+  demodulator model, and that a beat holds while ``tready`` is low;
+* every decision beat and status word against the decoder model, with SEQ
+  counted from reset;
+* the first output beat of every frame in the cycle of the decoder's latency
+  formula (interface specification, section Latency), with the model's issue
+  offsets, and the latency from the link's ``tlast`` to that beat against
+  the 2,400-cycle target;
+* the decisions against the codeword sent, and a zero syndrome for every
+  frame reported converged, computed with the model's field arithmetic during
+  the run and again by ``model/syndrome.py`` with galois on the decision files
+  that each test writes, one a code slot;
+* the start of every payload: the model's strobe of chip 0 of symbol 0 must
+  lie within 4 samples of the first payload chip sent, where a marker taken
+  at the wrong repetition is 128 samples or more away;
+* that ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` of both blocks are
+  low from time zero while ``rst_n`` is low, in the cycle in which it rises
+  and in the two after, and that the demodulator's ``s_axis_tready`` is high
+  in the cycle after those;
+* at the end, DETECTS, FALSE_DETECTS and BURSTS against the model, OVERFLOWS
+  at zero, and the decoder's FRAMES_IN, FRAMES_OUT, FRAMES_CONV and
+  FRAMES_ERR against the frames seen since the last reset.
+
+A cycle watchdog ends every test. The limit is the number of samples, with
+the input gaps added, plus 60,000 cycles.
+
+.. list-table:: Chain tests (``dv/tests/cases/tests_chain.txt``)
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``op``
+     - Two bursts of the small code and one of the full code at the operating
+       point, chip Ec/N0 -10.09 dB (Eb/N0 1.40 dB on the full code, where the
+       decoder model reaches FER 1e-2 on ideal metrics). No burst may start
+       its payload at the wrong repetition. Frames in error are counted, not
+       failed.
+   * - ``strong``
+     - Two bursts of the small code at chip Ec/N0 +10 dB, with 10 % gaps in
+       the input and the sink ready 70 % of the time. Every burst must give a
+       frame that decodes to the codeword sent.
+   * - ``reset``
+     - Three bursts at +10 dB. A shared reset is applied when the decoder has
+       taken 100 beats of the second, and the blocks are configured again.
+       The rest of that burst is still sent. The third burst must decode, and
+       the decoder must take and give exactly one frame after the reset, so
+       neither block emits a partial frame.
+   * - ``backtoback``
+     - Three bursts of the small code at chip Ec/N0 0 dB with no noise
+       between them, and the sink ready half of the time. Each burst's pulses
+       are cut three chips from the centres of its first and last chips, so
+       the next burst's first chip follows the last one by 6 to 7 chips.
+       Every burst must decode.
+
+``make test-chain`` builds the testbench (``build/chain/``), which takes
+several minutes, runs the list two tests at a time with SEED = 11, and then
+runs the syndrome script on every decision file. A test with no decision file
+fails. A list line that ends in ``known:`` and a reason is run and reported,
+but its failure does not fail the target.
+
+Chain test results
+~~~~~~~~~~~~~~~~~~
+
+The figures below come from ``make test-chain`` with SEED = 11 on a shared
+machine. No test had a mismatch on the link or at the decoder's output, and
+every first output beat came in the cycle of the latency formula.
+
+.. list-table:: Chain tests, SEED = 11 (``make test-chain``)
+   :header-rows: 1
+
+   * - Test
+     - Bursts
+     - Frames decoded, in error
+     - Marker errors
+     - Link beats
+     - Worst latency
+     - Cycles
+     - CPU time
+   * - ``op``
+     - 3 (2 small, 1 full)
+     - 3, 0
+     - 0
+     - 1,512
+     - 1,284
+     - 218,484
+     - 97 s
+   * - ``strong``
+     - 2
+     - 2, 0
+     - 0
+     - 504
+     - 143
+     - 92,769
+     - 40 s
+   * - ``reset``
+     - 3, one cut by the reset
+     - 2, 0
+     - 0
+     - 604
+     - 143
+     - 124,171
+     - 60 s
+   * - ``backtoback``
+     - 3
+     - 3, 0
+     - 0
+     - 756
+     - 143
+     - 117,557
+     - 50 s
+
+The syndrome script found no converged frame with a nonzero syndrome among
+the ten frames written. The four simulations took 247 s of CPU time, and the
+whole target 5 minutes of wall time with two tests at a time, after a build of
+6 to 10 minutes with two jobs.
+
+The same list with SEED = 6 also passed (worst latency 1,443 cycles, on the
+full code in ``op``). With SEED = 3 every test fails at the first clock edge,
+while ``rst_n`` is low, on the sequencer checker's assertion
+``a_stall_total_expr`` (``rtl/check/fk_seq_check.sv``). A run of ``reset``
+with SEED = 3 and the assertions turned off at run time
+(``+verilator+noassert``) found the ports of both blocks closed from time zero
+through its first 2,000 cycles. The cause of the assertion has not been
+analysed.
+
+Two longer runs of ``op`` with twelve bursts of the small code each
+(``make test-chain TESTS=op:+SMALL_BURSTS=12+FULL_BURSTS=0`` with
+``CHAIN_SEED=5`` and ``7``) passed with no mismatch and no marker error in 24
+bursts, at 160 s of CPU time each. With SEED = 5 one burst was missed by the
+RTL and the model alike (DETECTS, FALSE_DETECTS and BURSTS equal to the
+model's), and one of the 11 frames received was in error.
+
+These tests run a few bursts each, so they show that the RTL matches the
+models on them and do not measure rates. The rates of marker errors, frame
+errors and missed bursts are measured on the models with ``make dmfer``, with
+fewer bursts a point than the 20,000 that the targets ask for (burst
+demodulator algorithm chapter, section Measured performance).
+
 Coverage
 --------
 
