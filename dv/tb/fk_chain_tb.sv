@@ -74,6 +74,8 @@ module fk_chain_tb;
 
   localparam int RESET_CLOSED_CYCLES = 3;
   localparam int RESET_HOLD_CYCLES = 5;
+  localparam int DM_LATENCY = 57;
+  localparam int DM_BUFFER_GONE = 27;
   localparam int FORMULA_A = 4;
   localparam int FORMULA_X = 14;
   localparam int LATENCY_TARGET = 2400;
@@ -221,6 +223,7 @@ module fk_chain_tb;
     logic [DM_OUT_W-1:0] data;
     logic last;
     logic user;
+    longint t_in;
   } link_beat_t;
 
   longint cycle;
@@ -439,6 +442,7 @@ module fk_chain_tb;
       end
       want.last = chain_beat_last() != 0;
       want.user = chain_beat_slot() != 0;
+      want.t_in = cycle;
       link_q.push_back(want);
     end
     if (flags[1]) model_frame_end();
@@ -471,6 +475,35 @@ module fk_chain_tb;
   bit link_held;
   link_beat_t link_held_beat;
 
+  // The model emits a symbol's beat with the symbol's last input sample (k_last), so
+  // the beat must be valid 57 cycles after that sample's handshake when the output
+  // buffer is empty, and never earlier.
+  bit link_waiting;
+  longint link_valid_from;
+  longint link_last_accept;
+  int dm_latency_min;
+  int dm_latency_max;
+  int dm_latency_exact;
+
+  function automatic void check_dm_latency(link_beat_t want);
+    longint due;
+    int seen;
+    due = want.t_in + DM_LATENCY;
+    seen = int'(link_valid_from - want.t_in);
+    if (seen < dm_latency_min) dm_latency_min = seen;
+    if (seen > dm_latency_max) dm_latency_max = seen;
+    if (link_valid_from < due) begin
+      fail($sformatf("link beat %0d valid %0d cycles after its last sample, before %0d",
+                     link_beats, seen, DM_LATENCY));
+    end else if (link_last_accept <= due - DM_BUFFER_GONE) begin
+      dm_latency_exact++;
+      if (link_valid_from != due) begin
+        fail($sformatf("link beat %0d valid %0d cycles after its last sample with the buffer empty, not %0d",
+                       link_beats, seen, DM_LATENCY));
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     link_beat_t want;
     chain_frame fr;
@@ -482,12 +515,20 @@ module fk_chain_tb;
     link_held_beat.data = link_tdata;
     link_held_beat.last = link_tlast;
     link_held_beat.user = link_tuser[0];
+    if (!link_tvalid) begin
+      link_waiting = 1'b0;
+    end else if (!link_waiting) begin
+      link_waiting = 1'b1;
+      link_valid_from = cycle;
+    end
     if (link_tvalid && link_tready) begin
       link_beats++;
+      link_waiting = 1'b0;
       if (link_q.size() == 0) begin
         fail($sformatf("link beat %0d with no model beat", link_beats));
       end else begin
         want = link_q.pop_front();
+        check_dm_latency(want);
         if (link_tdata != want.data || link_tlast != want.last || link_tuser[0] != want.user) begin
           fail($sformatf("link beat %0d: last %0d slot %0d, model last %0d slot %0d%s",
                          link_beats, link_tlast, link_tuser, want.last, want.user,
@@ -505,6 +546,7 @@ module fk_chain_tb;
           out_q.push_back(fr);
         end
       end
+      link_last_accept = cycle;
     end
   end
 
@@ -715,6 +757,8 @@ module fk_chain_tb;
     rst_n = 1'b0;
     feed_on = 1'b0;
     link_q.delete();
+    link_waiting = 1'b0;
+    link_last_accept = 0;
     pend_q.delete();
     out_q.delete();
     out_frame = null;
@@ -823,6 +867,9 @@ module fk_chain_tb;
              marker_errors);
     $display("RESULT %s worst_latency=%0d (link tlast at cycle %0d) busy_terms=%0d mismatches=%0d cycles=%0d",
              test_name, worst_latency, worst_tlast_cycle, busy_terms, errors, cycle);
+    $display("RESULT %s demod_latency=%0d..%0d exact_checks=%0d detects=%0d false_detects=%0d bursts_counted=%0d",
+             test_name, dm_latency_min, dm_latency_max, dm_latency_exact, chain_counter(0),
+             chain_counter(1), chain_counter(2));
   endtask
 
   function automatic void open_decisions();
@@ -872,6 +919,11 @@ module fk_chain_tb;
     dec_m_tready = 1'b0;
     feed_on = 1'b0;
     feed_index = 0;
+    link_waiting = 1'b0;
+    link_last_accept = 0;
+    dm_latency_min = 1 << 30;
+    dm_latency_max = 0;
+    dm_latency_exact = 0;
     feed_stop = 0;
     out_frame = null;
     cycle_limit = 64'h7fff_ffff_ffff_ffff;
