@@ -218,6 +218,11 @@ decoder model with the code of its slot. The testbench checks:
 
 * every beat on the link (metrics, ``tlast`` and ``tuser``) against the
   demodulator model, and that a beat holds while ``tready`` is low;
+* that every link beat is valid 57 cycles after the handshake of its
+  symbol's last input sample (demodulator interface specification, section
+  Latency) when the output buffer is empty, that is when the beat before was
+  accepted 27 cycles or more before then, and never earlier in any case. The
+  model emits a symbol's beat with that sample;
 * every decision beat and status word against the decoder model, with SEQ
   counted from reset;
 * the first output beat of every frame in the cycle of the decoder's latency
@@ -280,8 +285,10 @@ Chain test results
 ~~~~~~~~~~~~~~~~~~
 
 The figures below come from ``make test-chain`` with SEED = 11 on a shared
-machine. No test had a mismatch on the link or at the decoder's output, and
-every first output beat came in the cycle of the latency formula.
+machine. No test had a mismatch on the link or at the decoder's output. Every
+first output beat came in the cycle of the decoder's latency formula, and
+every one of the 3,376 link beats was valid exactly 57 cycles after its last
+sample, each with the output buffer empty.
 
 .. list-table:: Chain tests, SEED = 11 (``make test-chain``)
    :header-rows: 1
@@ -301,7 +308,7 @@ every first output beat came in the cycle of the latency formula.
      - 1,512
      - 1,284
      - 218,484
-     - 97 s
+     - 67 s
    * - ``strong``
      - 2
      - 2, 0
@@ -309,7 +316,7 @@ every first output beat came in the cycle of the latency formula.
      - 504
      - 143
      - 92,769
-     - 40 s
+     - 30 s
    * - ``reset``
      - 3, one cut by the reset
      - 2, 0
@@ -317,7 +324,7 @@ every first output beat came in the cycle of the latency formula.
      - 604
      - 143
      - 124,171
-     - 60 s
+     - 40 s
    * - ``backtoback``
      - 3
      - 3, 0
@@ -325,15 +332,17 @@ every first output beat came in the cycle of the latency formula.
      - 756
      - 143
      - 117,557
-     - 50 s
+     - 37 s
 
 The syndrome script found no converged frame with a nonzero syndrome among
-the ten frames written. The four simulations took 247 s of CPU time, and the
-whole target 5 minutes of wall time with two tests at a time, after a build of
-6 to 10 minutes with two jobs.
+the ten frames written. The four simulations took 174 s of CPU time and 3
+minutes of wall time with two tests at a time. On the same machine under
+heavier load they took 247 s of CPU time. The build took 5 to 10 minutes with
+two jobs.
 
-The same list with SEED = 6 also passed (worst latency 1,443 cycles, on the
-full code in ``op``). With SEED = 3 every test fails at the first clock edge,
+The same list with SEED = 6 (``make test-chain CHAIN_SEED=6``) also passed,
+with a worst latency of 1,443 cycles on the full code in ``op``. With
+SEED = 3 every test fails at the first clock edge,
 while ``rst_n`` is low, on the sequencer checker's assertion
 ``a_stall_total_expr`` (``rtl/check/fk_seq_check.sv``). A run of ``reset``
 with SEED = 3 and the assertions turned off at run time
@@ -344,9 +353,18 @@ analysed.
 Two longer runs of ``op`` with twelve bursts of the small code each
 (``make test-chain TESTS=op:+SMALL_BURSTS=12+FULL_BURSTS=0`` with
 ``CHAIN_SEED=5`` and ``7``) passed with no mismatch and no marker error in 24
-bursts, at 160 s of CPU time each. With SEED = 5 one burst was missed by the
-RTL and the model alike (DETECTS, FALSE_DETECTS and BURSTS equal to the
-model's), and one of the 11 frames received was in error.
+bursts, at 170 to 180 s of CPU time each. With SEED = 5 one burst was missed
+after two detections that ended false, in the RTL and the model alike, and
+one of the 11 frames received was in error.
+
+In ``strong``, with SEED = 11 and 6, and in ``reset`` with SEED = 6, a
+detection ended false, in the RTL and the model alike. Runs of the model
+alone, outside the make targets, on streams of three bursts at +10 dB with
+3,000 samples of noise before the second showed such a detection 700 to
+1,000 samples after the last chip of the first burst, in two of eight
+seeds. The signal test rejects it, but the block is busy for about
+2,200 samples, during which a following preamble is not acted on. Whether a
+burst is lost this way has not been tried.
 
 These tests run a few bursts each, so they show that the RTL matches the
 models on them and do not measure rates. The rates of marker errors, frame
