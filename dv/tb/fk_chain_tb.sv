@@ -894,7 +894,7 @@ module fk_chain_tb;
     end
   endfunction
 
-  localparam string TESTS[4] = '{"op", "strong", "reset", "backtoback"};
+  localparam string TESTS[5] = '{"op", "strong", "reset", "backtoback", "powerup"};
 
   initial begin
     bit require_all;
@@ -956,7 +956,7 @@ module fk_chain_tb;
         require_all = 1'b0;
         schedule_spaced();
       end
-      "strong": begin
+      "strong", "powerup": begin
         ecn0 = ECN0_STRONG;
         schedule_spaced();
       end
