@@ -274,6 +274,9 @@ the input gaps added, plus 60,000 cycles.
        are cut three chips from the centres of its first and last chips, so
        the next burst's first chip follows the last one by 6 to 7 chips.
        Every burst must decode.
+   * - ``powerup``
+     - One burst of the small code at +10 dB from the random start state of
+       seed 8 (``+verilator+seed+8``). A listed known issue (see below).
 
 ``make test-chain`` builds the testbench (``build/chain/``), which takes
 several minutes, runs the list two tests at a time with SEED = 11, and then
@@ -285,7 +288,8 @@ Chain test results
 ~~~~~~~~~~~~~~~~~~
 
 The figures below come from ``make test-chain`` with SEED = 11 on a shared
-machine. No test had a mismatch on the link or at the decoder's output. Every
+machine, where the four tests passed and ``powerup`` failed as listed. No
+test had a mismatch on the link or at the decoder's output. Every
 first output beat came in the cycle of the decoder's latency formula, and
 every one of the 3,376 link beats was valid exactly 57 cycles after its last
 sample, each with the output buffer empty.
@@ -308,7 +312,7 @@ sample, each with the output buffer empty.
      - 1,512
      - 1,284
      - 218,484
-     - 67 s
+     - 60 s
    * - ``strong``
      - 2
      - 2, 0
@@ -316,7 +320,7 @@ sample, each with the output buffer empty.
      - 504
      - 143
      - 92,769
-     - 30 s
+     - 28 s
    * - ``reset``
      - 3, one cut by the reset
      - 2, 0
@@ -324,7 +328,7 @@ sample, each with the output buffer empty.
      - 604
      - 143
      - 124,171
-     - 40 s
+     - 34 s
    * - ``backtoback``
      - 3
      - 3, 0
@@ -332,23 +336,48 @@ sample, each with the output buffer empty.
      - 756
      - 143
      - 117,557
-     - 37 s
+     - 31 s
 
 The syndrome script found no converged frame with a nonzero syndrome among
-the ten frames written. The four simulations took 174 s of CPU time and 3
-minutes of wall time with two tests at a time. On the same machine under
-heavier load they took 247 s of CPU time. The build took 5 to 10 minutes with
-two jobs.
+the ten frames written. The four simulations took 153 s of CPU time and
+about 2.5 minutes of wall time with two tests at a time. Under heavier load on
+the same machine they took up to 247 s of CPU time. The build took 5 to 10
+minutes with two jobs.
 
-The same list with SEED = 6 (``make test-chain CHAIN_SEED=6``) also passed,
+The four tests with SEED = 6 (``make test-chain CHAIN_SEED=6``) also passed,
 with a worst latency of 1,443 cycles on the full code in ``op``. With
-SEED = 3 every test fails at the first clock edge,
-while ``rst_n`` is low, on the sequencer checker's assertion
-``a_stall_total_expr`` (``rtl/check/fk_seq_check.sv``). A run of ``reset``
-with SEED = 3 and the assertions turned off at run time
-(``+verilator+noassert``) found the ports of both blocks closed from time zero
-through its first 2,000 cycles. The cause of the assertion has not been
-analysed.
+SEED = 3 every test fails at the first clock edge, while ``rst_n`` is low,
+on the sequencer checker's assertion ``a_stall_total_expr``
+(``rtl/check/fk_seq_check.sv``). A run of ``reset`` with SEED = 3 and the
+assertions turned off at run time (``+verilator+noassert``) found the ports
+of both blocks closed from time zero through its first 2,000 cycles.
+
+The first 200 cycles of ``strong`` were then run with the start states of
+seeds 1 to 13. Seeds 3, 8, 10 and 13 fail in the first cycle, while ``rst_n``
+is low:
+
+.. list-table:: Start states that fail in reset (``strong``, first 200 cycles)
+   :header-rows: 1
+
+   * - Seed
+     - Seen
+   * - 3
+     - ``a_stall_total_expr`` of the sequencer checker at the first edge
+   * - 8
+     - the decoder's ``m_axis_tvalid`` high at time zero, then
+       ``a_stall_run_expr`` of the sequencer checker at the first edge
+   * - 10
+     - the decoder's ``m_axis_tvalid`` high at time zero, then ``a_chip_order``
+       of the demodulator's correlator checker (``fk_dm_corr_check``) at the
+       first edge
+   * - 13
+     - ``g_tag[1].a_count_tau`` of the termination checker
+       (``fk_term_out_check``) at the first edge
+
+The list runs SEED = 11 for its four tests and keeps seed 8 as the test
+``powerup``, a listed known issue. The cause has not been analysed. The
+decoder testbench's gf32 ``smoke`` fails in the same way with SEED = 3 and 6
+(see Top-level tests).
 
 Two longer runs of ``op`` with twelve bursts of the small code each
 (``make test-chain TESTS=op:+SMALL_BURSTS=12+FULL_BURSTS=0`` with
