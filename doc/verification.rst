@@ -209,8 +209,9 @@ generator of the demodulator model, with a random carrier phase, a random
 timing (the first chip anywhere within one symbol of samples), a frequency
 offset within +/-0.4 % of the chip rate, a clock offset within +/-100 ppm and
 a level between 1/16 and 1/4 of full scale. The first burst follows 1,600
-samples of noise, and every other burst follows a stretch of noise alone of
-2,000 to 6,000 samples.
+samples of noise. In ``op`` and ``strong`` every other burst follows a
+stretch of noise alone of 2,000 to 6,000 samples, and ``reset`` has one of
+3,000 samples.
 
 Every sample that the demodulator accepts goes in the same cycle to the
 demodulator model, and every frame that the model completes goes through the
@@ -233,9 +234,10 @@ decoder model with the code of its slot. The testbench checks:
   frame reported converged, computed with the model's field arithmetic during
   the run and again by ``model/syndrome.py`` with galois on the decision files
   that each test writes, one a code slot;
-* the start of every payload: the model's strobe of chip 0 of symbol 0 must
-  lie within 4 samples of the first payload chip sent, where a marker taken
-  at the wrong repetition is 128 samples or more away;
+* the start of every payload: the model's timing word for chip 0 of symbol 0
+  must lie within 4 samples of the first payload chip sent, where a marker
+  taken at the wrong repetition is 128 samples or more away. The RTL's
+  payload start is not observed directly, but its beats equal the model's;
 * that ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` of both blocks are
   low from time zero while ``rst_n`` is low, in the cycle in which it rises
   and in the two after, and that the demodulator's ``s_axis_tready`` is high
