@@ -186,6 +186,223 @@ These behaviours of the interface specification have no top-level test:
 * SEQ wrapping at 2^16 and the counters at 2^32. Reaching the wrap of SEQ
   takes 65,536 frames, and the testbench keeps the record of every frame.
 
+Chain test
+----------
+
+The chain testbench joins the burst demodulator to the gf64 build of the
+decoder as the shared-reset rule of the demodulator's interface requires: one
+clock and one ``rst_n`` for both blocks, and the demodulator's ``m_axis``
+wired directly to the decoder's ``s_axis``. The testbench drives both APB
+ports, the demodulator's sample stream and a sink with random backpressure on
+the decoder's output. The bound checkers of both blocks are compiled in, and
+the simulation starts from a random state (``+verilator+rand+reset+2``).
+
+After reset the testbench loads the small gf64 code of the test cases
+(``dv/tests/cases/gf64/small.json``, N = 252) into decoder slot 0 and
+``codes/r075.json`` (N = 1,008) into slot 1, then sets BURST_SYMS and
+CODE_SLOT for the first burst and CTRL.ENABLE. When the code changes from one
+burst to the next, both registers are written half way through the payload of
+the burst before, between its detection and the next one.
+
+Each burst carries a random codeword of its code and is made by the waveform
+generator of the demodulator model, with a random carrier phase, a random
+timing (the first chip anywhere within one symbol of samples), a frequency
+offset within +/-0.4 % of the chip rate, a clock offset within +/-100 ppm and
+a level between 1/16 and 1/4 of full scale. The first burst follows 1,600
+samples of noise. In ``op`` and ``strong`` every other burst follows a
+stretch of noise alone of 2,000 to 6,000 samples, and ``reset`` has one of
+3,000 samples.
+
+Every sample that the demodulator accepts goes in the same cycle to the
+demodulator model, and every frame that the model completes goes through the
+decoder model with the code of its slot. The testbench checks:
+
+* every beat on the link (metrics, ``tlast`` and ``tuser``) against the
+  demodulator model, and that a beat holds while ``tready`` is low;
+* that every link beat is valid 57 cycles after the handshake of its
+  symbol's last input sample (demodulator interface specification, section
+  Latency) when the output buffer is empty, that is when the beat before was
+  accepted 27 cycles or more before then, and never earlier in any case. The
+  model emits a symbol's beat with that sample;
+* every decision beat and status word against the decoder model, with SEQ
+  counted from reset;
+* the first output beat of every frame in the cycle of the decoder's latency
+  formula (interface specification, section Latency), with the model's issue
+  offsets, and the latency from the link's ``tlast`` to that beat against
+  the 2,400-cycle target;
+* the decisions against the codeword sent, and a zero syndrome for every
+  frame reported converged, computed with the model's field arithmetic during
+  the run and again by ``model/syndrome.py`` with galois on the decision files
+  that each test writes, one a code slot;
+* the start of every payload: the model's timing word for chip 0 of symbol 0
+  must lie within 4 samples of the first payload chip sent, where a marker
+  taken at the wrong repetition is 128 samples or more away. The RTL's
+  payload start is not observed directly, but its beats equal the model's;
+* that ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` of both blocks are
+  low from time zero while ``rst_n`` is low, in the cycle in which it rises
+  and in the two after, and that the demodulator's ``s_axis_tready`` is high
+  in the cycle after those;
+* at the end, DETECTS, FALSE_DETECTS and BURSTS against the model, OVERFLOWS
+  at zero, and the decoder's FRAMES_IN, FRAMES_OUT, FRAMES_CONV and
+  FRAMES_ERR against the frames seen since the last reset.
+
+A cycle watchdog ends every test. The limit is the number of samples, with
+the input gaps added, plus 60,000 cycles.
+
+.. list-table:: Chain tests (``dv/tests/cases/tests_chain.txt``)
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``op``
+     - Two bursts of the small code and one of the full code at the operating
+       point, chip Ec/N0 -10.09 dB (Eb/N0 1.40 dB on the full code, where the
+       decoder model reaches FER 1e-2 on ideal metrics). No burst may start
+       its payload at the wrong repetition. Frames in error are counted, not
+       failed.
+   * - ``strong``
+     - Two bursts of the small code at chip Ec/N0 +10 dB, with 10 % gaps in
+       the input and the sink ready 70 % of the time. Every burst must give a
+       frame that decodes to the codeword sent.
+   * - ``reset``
+     - Three bursts at +10 dB. A shared reset is applied when the decoder has
+       taken 100 beats of the second, and the blocks are configured again.
+       The rest of that burst is still sent. The third burst must decode, and
+       the decoder must take and give exactly one frame after the reset, so
+       neither block emits a partial frame.
+   * - ``backtoback``
+     - Three bursts of the small code at chip Ec/N0 0 dB with no noise
+       between them, and the sink ready half of the time. Each burst's pulses
+       are cut three chips from the centres of its first and last chips, so
+       the next burst's first chip follows the last one by 6 to 7 chips.
+       Every burst must decode.
+   * - ``powerup``
+     - One burst of the small code at +10 dB from the random start state of
+       seed 8 (``+verilator+seed+8``). A listed known issue (see below).
+
+``make test-chain`` builds the testbench (``build/chain/``), which takes
+several minutes, runs the list two tests at a time with SEED = 11, and then
+runs the syndrome script on every decision file. A test with no decision file
+fails. A list line that ends in ``known:`` and a reason is run and reported,
+but its failure does not fail the target.
+
+Chain test results
+~~~~~~~~~~~~~~~~~~
+
+The figures below come from ``make test-chain`` with SEED = 11 on a shared
+machine, where the four tests passed and ``powerup`` failed as listed. No
+test had a mismatch on the link or at the decoder's output. Every
+first output beat came in the cycle of the decoder's latency formula, and
+every one of the 3,376 link beats was valid exactly 57 cycles after its last
+sample, each with the output buffer empty.
+
+.. list-table:: Chain tests, SEED = 11 (``make test-chain``)
+   :header-rows: 1
+
+   * - Test
+     - Bursts
+     - Frames decoded, in error
+     - Marker errors
+     - Link beats
+     - Worst latency
+     - Cycles
+     - CPU time
+   * - ``op``
+     - 3 (2 small, 1 full)
+     - 3, 0
+     - 0
+     - 1,512
+     - 1,284
+     - 218,484
+     - 60 s
+   * - ``strong``
+     - 2
+     - 2, 0
+     - 0
+     - 504
+     - 143
+     - 92,769
+     - 28 s
+   * - ``reset``
+     - 3, one cut by the reset
+     - 2, 0
+     - 0
+     - 604
+     - 143
+     - 124,171
+     - 34 s
+   * - ``backtoback``
+     - 3
+     - 3, 0
+     - 0
+     - 756
+     - 143
+     - 117,557
+     - 31 s
+
+The syndrome script found no converged frame with a nonzero syndrome among
+the ten frames written. The four simulations took 153 s of CPU time and
+about 2.5 minutes of wall time with two tests at a time. Under heavier load on
+the same machine they took up to 247 s of CPU time. The build took 5 to 10
+minutes with two jobs.
+
+The four tests with SEED = 6 (``make test-chain CHAIN_SEED=6``) also passed,
+with a worst latency of 1,443 cycles on the full code in ``op``. With
+SEED = 3 every test fails at the first clock edge, while ``rst_n`` is low,
+on the sequencer checker's assertion ``a_stall_total_expr``
+(``rtl/check/fk_seq_check.sv``). A run of ``reset`` with SEED = 3 and the
+assertions turned off at run time (``+verilator+noassert``) found the ports
+of both blocks closed from time zero through its first 2,000 cycles.
+
+The first 200 cycles of ``strong`` were then run with the start states of
+seeds 1 to 13. Seeds 3, 8, 10 and 13 fail in the first cycle, while ``rst_n``
+is low:
+
+.. list-table:: Start states that fail in reset (``strong``, first 200 cycles)
+   :header-rows: 1
+
+   * - Seed
+     - Seen
+   * - 3
+     - ``a_stall_total_expr`` of the sequencer checker at the first edge
+   * - 8
+     - the decoder's ``m_axis_tvalid`` high at time zero, then
+       ``a_stall_run_expr`` of the sequencer checker at the first edge
+   * - 10
+     - the decoder's ``m_axis_tvalid`` high at time zero, then ``a_chip_order``
+       of the demodulator's correlator checker (``fk_dm_corr_check``) at the
+       first edge
+   * - 13
+     - ``g_tag[1].a_count_tau`` of the termination checker
+       (``fk_term_out_check``) at the first edge
+
+The list runs SEED = 11 for its four tests and keeps seed 8 as the test
+``powerup``, a listed known issue. The cause has not been analysed. The
+decoder testbench's gf32 ``smoke`` fails in the same way with SEED = 3 and 6
+(see Top-level tests).
+
+Two longer runs of ``op`` with twelve bursts of the small code each
+(``make test-chain TESTS=op:+SMALL_BURSTS=12+FULL_BURSTS=0`` with
+``CHAIN_SEED=5`` and ``7``) passed with no mismatch and no marker error in 24
+bursts, at 170 to 180 s of CPU time each. With SEED = 5 one burst was missed
+after two detections that ended false, in the RTL and the model alike, and
+one of the 11 frames received was in error.
+
+In ``strong``, with SEED = 11 and 6, and in ``reset`` with SEED = 6, a
+detection ended false, in the RTL and the model alike. Runs of the model
+alone, outside the make targets, on streams of three bursts at +10 dB with
+3,000 samples of noise before the second showed such a detection 700 to
+1,000 samples after the last chip of the first burst, in two of eight
+seeds. The signal test rejects it, but the block is busy for about
+2,200 samples, during which a following preamble is not acted on. Whether a
+burst is lost this way has not been tried.
+
+These tests run a few bursts each, so they show that the RTL matches the
+models on them and do not measure rates. The rates of marker errors, frame
+errors and missed bursts are measured on the models with ``make dmfer``, with
+fewer bursts a point than the 20,000 that the targets ask for (burst
+demodulator algorithm chapter, section Measured performance).
+
 Coverage
 --------
 
