@@ -364,3 +364,166 @@ was not run.
        code's degree has not been tried.
      - ``make test VARIANT=gf64``, test ``dr4``, which failed with the rule
        in a CI run, and the ``fer`` runs named here.
+
+Burst demodulator plan
+----------------------
+
+The demodulator's plan was reviewed before its RTL was written, by working
+bursts through it at the operating point (chip Ec/N0 about -10 dB) with
+closed forms and Monte Carlo runs. The rows keep the plan's numbering. The
+model runs use ``make dmfer`` with ``--acquire 1`` where they count detection
+and marker outcomes alone (see the demodulator algorithm chapter, section
+Measured performance).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DM1
+     - The carrier NCO was loaded with the frequency alone, so tracking
+       started at any phase. At 150 degrees two repetitions correlate
+       negative and the marker is taken 14 repetitions early, so the cover
+       restarts early and every beat of the burst is wrong (45 % of bursts
+       at the operating point).
+     - Serious
+     - ACQUIRE also loads the initial phase, and the marker test is armed
+       only after PULL-IN and ESTIMATE.
+     - ``make test-chain``, test ``op``: no marker at a wrong repetition in
+       3 bursts, and none in 24 more bursts of two longer runs
+       (``TESTS=op:+SMALL_BURSTS=12+FULL_BURSTS=0``, seeds 5 and 7), with
+       the RTL equal to the model. ``make dmfer EBN0=1.4 FRAMES=20000
+       DMFER_SEED=33 DMFER_ARGS="--acquire 1"``: 22 markers at a wrong
+       repetition in 20,000 bursts (8 at 1.6 dB with random offsets, 22 at
+       the worst offsets). The 150-degree case is gone, but the row's
+       criterion of none is not met: a single repetition's sign flipped by
+       noise remains (a listed known issue).
+   * - DM2
+     - After a false detection on noise each repetition is negative with
+       probability 1/2, so a marker comes before the timeout in 99.5 % of
+       cases, a phantom frame of 1,008 beats is sent and the block is busy
+       for about 131,000 clocks.
+     - Serious
+     - A signal test after ESTIMATE (A at least S x sigma). A failed test is
+       a false detection and emits nothing.
+     - ``make test-demod-top``, test ``noise``: no detection on 24,000 noise
+       samples at the default threshold, 14 false detections at
+       THRESH = 300 with FALSE_DETECTS equal to the model's count and no
+       beat, and the burst after them received with its 63 beats equal to
+       the model's. Passed on seeds 1 to 20 (``make test-demod-sweep``).
+   * - DM3
+     - G = A / sigma^2 had no cap. At chip Ec/N0 +10 dB the winning row and
+       about 7 noise rows a symbol clamp at 63, so strong bursts fail to
+       decode.
+     - Serious
+     - G = min(A / sigma^2, 43 / A).
+     - ``make test-chain``, test ``strong``: two bursts at +10 dB with input
+       gaps and output backpressure, both decoded and converged with the
+       decisions equal to the codeword (seeds 11 and 6). The full code at
+       +10 dB was not run on the RTL.
+   * - DM4
+     - Two strobes a chip at one sample a clock and a chip clock 100 ppm fast
+       need 1.0001 strobes a clock, so the backlog grows or half-chips slip.
+     - Serious
+     - One strobe a chip carries the on-time and the half-chip sample, and
+       the symbol-rate units finish within 127 clocks.
+     - ``make test-demod-top``, test ``back_to_back``: three bursts of 63
+       symbols with no gap at one sample a clock and +100 ppm, all 189 beats
+       at exactly T_in + 57, every symbol's results out by c34 and symbol
+       starts at least 127 cycles apart. Passed on seeds 1 to 20. The busy
+       cycles of each unit are not measured on their own.
+   * - DM5
+     - R = 32 left no repetitions for late detection, so pull-in could be
+       cut short in 2.3e-2 of bursts at the worst offsets.
+     - Serious
+     - The detector's complex differential sum per phase gives the
+       frequency from its angle at the peak, so no repetitions are spent on
+       a separate estimate and 8 of 32 are left for late detection.
+     - ``make dmfer EBN0=1.6 FRAMES=20000 DMFER_SEED=31
+       DMFER_ARGS="--acquire 1"``: 2.5e-4 of bursts missed at random
+       offsets, and with ``--corners 1`` (seed 32) 5.5e-4 at the worst
+       offsets, against 1e-3.
+   * - DM6
+     - A reset of the demodulator alone in mid-burst leaves the decoder with
+       an open frame, which the next burst's beats join, so that burst is
+       lost as ERR_LEN.
+     - Serious
+     - The demodulator and the gf64 decoder share ``rst_n``, an integration
+       rule of the specification.
+     - ``make test-chain``, test ``reset``: a shared reset after the
+       decoder took 100 beats of a burst. The next burst decodes as the
+       first frame after the reset with SEQ 0 and no ERR_LEN, the counters
+       agree, and no beat appears other than the model's (seeds 11 and 6).
+   * - DM7
+     - R was checked only on writes to R, so DET_REPS = 16 with R = 32 was
+       accepted and every marker fell inside acquisition.
+     - Minor
+     - The repetition-sum rule is checked on every write to R, K_det, P or
+       K_a.
+     - ``make test-demod-top``, test ``apb``: writes to each of the four
+       registers up and down from the reset values and 200 random writes,
+       every PSLVERR equal to the rule. Passed on seeds 1 to 20.
+   * - DM8
+     - Overflow on the last symbol puts the stand-in at beat N - 1, so the
+       decoder gets a full frame with an erased symbol rather than ERR_LEN,
+       and the latency was defined with the sink ready but not with the
+       buffer empty.
+     - Minor
+     - The specification states both.
+     - ``make test-demod-top``, test ``backpressure``: a burst that
+       overflows at symbol 16 (16 beats and a stand-in), the next one
+       losing symbol 0 while the stand-in waits, and a burst of 17 symbols
+       that overflows on its last symbol and gets the erasure with ``tlast``
+       at beat 16, OVERFLOWS = 3. Beats that found the buffer empty were
+       valid at exactly T_in + 57. Passed on seeds 1 to 20.
+
+Demodulator findings after its RTL
+----------------------------------
+
+The demodulator's chapters were read against its RTL and model, and its
+top-level and chain testbenches were run from a random start state. The
+rows below are the faults that this found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 27
+     - ENABLE is cleared during a burst, which runs on and ends in IDLE. A
+       write that sets ENABLE with its access phase one to three cycles
+       later restarts the block while the burst's last chip is still in the
+       carrier unit's stages 11 to 14. The correlator never completes the
+       last symbol, so its beat and ``tlast`` never leave, and the next
+       burst's beats join the open frame.
+     - Serious
+     - The carrier unit's pipeline no longer takes the restart, and its
+       checker asserts that no strobe enters with a restart. The interface
+       chapter states that the last beat leaves at its latency.
+     - ``make test-demod-top``, test ``enable_at_end``, which failed on
+       every seed before the fix and passes on seeds 1 to 20 after it.
+   * - 28
+     - ``rst_n`` low from time zero with no edge on it, as at power-up. The
+       reset synchronizer's flops and the port gate keep their start
+       values until the first clock edge, so the ports can be open and the
+       internal reset high while ``rst_n`` is low, and checkers fire at that
+       edge on the start state. The same happened with a falling edge on
+       ``rst_n`` when the synchronizer's last stage started low, because the
+       port gate then saw no edge (the decoder's ``smoke`` with SEED = 3 or
+       6 on gf32).
+     - Serious
+     - The synchronizer's internal reset and its port gate are both
+       qualified by the level of ``rst_n``, and the decoder's
+       ``m_axis_tvalid`` by the port gate.
+     - ``make test-demod-top``, test ``power_up`` (passes on seeds 1 to 20
+       with ``make test-demod-sweep``), ``make test-chain``, test
+       ``powerup``, and ``smoke``, ``reset`` and ``resetwait`` on both
+       decoder builds on seeds 1 to 20.
