@@ -11,6 +11,7 @@ typedef struct {
   int code;
   fk_field_t field;
   fk_code_t tables;
+  int recover;
   int imax;
   int tau;
   int frames;
@@ -67,7 +68,7 @@ static void *work(void *arg) {
     int wrong = 0;
     if (run->fixed_cn != CN_NONE) {
       fk_status_t status;
-      if (fk_decode_opt(&run->field, &run->tables, run->imax, run->tau,
+      if (fk_decode_opt(&run->field, &run->tables, run->recover, run->imax, run->tau,
                         run->fixed_cn == CN_EXACT ? fk_minmax_cn : NULL, chan, NULL, dec,
                         &status)) {
         fprintf(stderr, "fer: decoder rejected the code tables\n");
@@ -80,7 +81,7 @@ static void *work(void *arg) {
     }
 
     if (!run->with_float) continue;
-    w->float_iters += fk_float_decode(&run->field, &run->tables, run->imax,
+    w->float_iters += fk_float_decode(&run->field, &run->tables, run->recover, run->imax,
                                       run->float_cn == CN_SHORT, run->float_tau, llr, dec);
     wrong = 0;
     for (int n = 0; n < n_total; n++) wrong += dec[n] != x[n];
@@ -124,7 +125,8 @@ static void usage(void) {
   fprintf(stderr,
           "usage: fer --code FILE --ebn0 START:STEP:STOP|LIST [--frames N] [--imax N]\n"
           "           [--tau N] [--seed N] [--threads N] [--float 0|1]\n"
-          "           [--fixed-cn short|exact|none] [--float-cn exact|short] [--float-tau N]\n");
+          "           [--fixed-cn short|exact|none] [--float-cn exact|short] [--float-tau N]\n"
+          "           [--recover 0..7|table]\n");
   exit(2);
 }
 
@@ -142,6 +144,7 @@ int main(int argc, char **argv) {
   run.fixed_cn = CN_SHORT;
   run.float_cn = CN_EXACT;
   run.threads = (int)sysconf(_SC_NPROCESSORS_ONLN);
+  int recover = -1;
 
   for (int i = 1; i < argc; i++) {
     if (i + 1 >= argc) usage();
@@ -170,6 +173,12 @@ int main(int argc, char **argv) {
       if (run.float_cn < 0) usage();
     } else if (!strcmp(opt, "--float-tau")) {
       run.float_tau = atoi(val);
+    } else if (!strcmp(opt, "--recover")) {
+      if (strcmp(val, "table")) {
+        char *end;
+        recover = (int)strtol(val, &end, 10);
+        if (*end || recover < 0 || recover > 7) usage();
+      }
     } else if (!strcmp(opt, "--threads")) {
       run.threads = atoi(val);
     } else {
@@ -191,6 +200,7 @@ int main(int argc, char **argv) {
   for (int b = 0; b < FK_MB_CAP; b++) {
     for (int j = 0; j < FK_NB_CAP; j++) run.tables.shift[b][j] = shift[b * FK_NB_CAP + j];
   }
+  run.recover = recover >= 0 ? recover : fk_chan_code_recover(run.code);
   int m_total = run.tables.mb * run.field.z;
   if (run.tau <= 0) run.tau = m_total;
 
@@ -198,6 +208,7 @@ int main(int argc, char **argv) {
   printf("# code %s: q %d, N %d, K %d, rate %.4f, imax %d, tau %d, seed %llu\n", path, q,
          fk_chan_code_n(run.code), fk_chan_code_k(run.code), fk_chan_rate(run.code), run.imax,
          run.tau < m_total ? run.tau : m_total, run.seed);
+  printf("# recovery offset %d%s\n", run.recover, recover >= 0 ? "" : ", from the table");
   printf("# fixed cn %s; float cn %s, stop %s\n", cn_name[run.fixed_cn],
          run.with_float ? cn_name[run.float_cn] : "none",
          run.float_tau > 0 ? "on valid layers" : "on the syndrome");

@@ -15,6 +15,7 @@ typedef struct {
   int m;
   int rank;
   int k;
+  int recover;
   /* reduced row echelon form of H, rank x n, and its pivot columns */
   unsigned char *echelon;
   int *pivot;
@@ -230,6 +231,10 @@ int fk_chan_code_load(const char *path) {
     }
     for (int n = 0; n < c->n; n++) ok &= c->code.mult[n] >= 1 && c->code.mult[n] < q;
   }
+  if (ok && json_value(text, "recover_offset")) {
+    ok = json_int(text, "recover_offset", &c->recover) == 0 && c->recover >= 0 &&
+         c->recover <= 7;
+  }
   if (ok) ok = eliminate(c) == 0;
   if (ok && json_int(text, "k", &k) == 0 && k != c->k) {
     fprintf(stderr, "fk_chan: %s gives k = %d, elimination finds %d\n", path, k, c->k);
@@ -289,6 +294,11 @@ int fk_chan_code_shift(int code, int b, int j) {
   chan_code_t *c = code_at(code);
   if (!c || b < 0 || b >= c->code.mb || j < 0 || j >= c->code.nb) return 0;
   return c->code.shift[b][j];
+}
+
+int fk_chan_code_recover(int code) {
+  chan_code_t *c = code_at(code);
+  return c ? c->recover : 0;
 }
 
 int fk_chan_code_mult(int code, int n) {

@@ -32,6 +32,8 @@ int fk_chan_code_n(int code);
 int fk_chan_code_k(int code);
 int fk_chan_code_shift(int code, int b, int j);
 int fk_chan_code_mult(int code, int n);
+/* recovery offset of the symbols outside the entries, 0 where the table has none */
+int fk_chan_code_recover(int code);
 /* input beats of a frame, 32-bit words per input beat, output decision beats */
 int fk_chan_code_beats(int code);
 int fk_chan_code_beat_words(int code);

@@ -22,6 +22,7 @@ int fk_field_init(fk_field_t *field, int q) {
   }
   field->q = q;
   field->z = q - 1;
+  field->msg_max = 63;
 
   int value = 1;
   for (int i = 0; i < q - 1; i++) {
@@ -130,12 +131,17 @@ void fk_cn_core(const fk_field_t *field, int nb, const int qs[][FK_Q_CAP], const
   for (int j = 0; j < nb; j++) msg->zstar[j] = zref[j] ^ theta;
 }
 
-void fk_c2v_core(const fk_field_t *field, const fk_msg_t *msg, int lane, int *r) {
+void fk_c2v_core(const fk_field_t *field, const fk_msg_t *msg, int lane, int recover, int *r) {
   int q = field->q;
   int l = field->l;
   int zstar = msg->zstar[lane];
   int last_hit = (lane == msg->pos_a[l - 1]) || (lane == msg->pos_b[l - 1]);
   int floor_value = last_hit ? msg->extr[l - 1] : msg->intr[l - 1];
+  if (recover > 0) {
+    floor_value = msg->intr[l - 1] + recover;
+    if (floor_value > field->msg_max) floor_value = field->msg_max;
+    if (last_hit && floor_value > msg->extr[l - 1]) floor_value = msg->extr[l - 1];
+  }
 
   for (int a = 0; a < q; a++) r[a] = floor_value;
   r[zstar] = 0;
@@ -240,10 +246,10 @@ static void issue_offsets(fk_trace_t *trace, int z) {
 
 int fk_decode_core(const fk_field_t *field, const fk_code_t *code, int imax, int tau,
                    const int *chan, fk_trace_t *trace, int *dec, fk_status_t *status) {
-  return fk_decode_opt(field, code, imax, tau, NULL, chan, trace, dec, status);
+  return fk_decode_opt(field, code, 0, imax, tau, NULL, chan, trace, dec, status);
 }
 
-int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int imax, int tau,
+int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int recover, int imax, int tau,
                   fk_exact_cn_t exact, const int *chan, fk_trace_t *trace, int *dec,
                   fk_status_t *status) {
   int q = field->q;
@@ -253,7 +259,8 @@ int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int imax, int 
   int m_total = code->mb * z;
   int layer_cap = imax * m_total;
 
-  if (!code_ok(field, code) || imax < 1 || imax > 15 || tau < 1) return -1;
+  if (!code_ok(field, code) || recover < 0 || recover > 7 || imax < 1 || imax > 15 || tau < 1)
+    return -1;
   int tau_eff = tau < m_total ? tau : m_total;
 
   int(*post)[FK_Q_CAP] = malloc(sizeof(*post) * n_total);
@@ -297,7 +304,7 @@ int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int imax, int 
       if (iter > 0 && exact) {
         for (int a = 0; a < q; a++) r[a] = full[row][j][a];
       } else if (iter > 0) {
-        fk_c2v_core(field, &store[row], j, r);
+        fk_c2v_core(field, &store[row], j, recover, r);
       } else {
         memset(r, 0, sizeof(r));
       }
@@ -343,7 +350,7 @@ int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int imax, int 
       if (exact) {
         for (int a = 0; a < q; a++) r[a] = full[row][j][a];
       } else {
-        fk_c2v_core(field, &msg, j, r);
+        fk_c2v_core(field, &msg, j, recover, r);
       }
       int *lnew = post[symbol[j]];
       int best = 0;

@@ -11,6 +11,7 @@ typedef struct {
   int nb_max;
   int mb_min;
   int l;
+  int msg_max;
   int exp[2 * FK_Q_CAP];
   int log[FK_Q_CAP];
   int inv[FK_Q_CAP];
@@ -63,7 +64,8 @@ void fk_channel_llr(const fk_field_t *field, const int *chan, int mult, int *ly)
 
 void fk_cn_core(const fk_field_t *field, int nb, const int qs[][FK_Q_CAP], const int *zref,
                 fk_msg_t *msg);
-void fk_c2v_core(const fk_field_t *field, const fk_msg_t *msg, int lane, int *r);
+/* recover: the code's offset above I_L outside the entries, 0 for entry L's value */
+void fk_c2v_core(const fk_field_t *field, const fk_msg_t *msg, int lane, int recover, int *r);
 
 /*
  * sequential layered decoding of one frame; trace may be NULL; dec receives
@@ -77,10 +79,10 @@ typedef void (*fk_exact_cn_t)(int q, int nb, const float (*qs)[FK_Q_CAP],
                               float (*delta)[FK_Q_CAP]);
 
 /*
- * as fk_decode_core; a non-null exact replaces the compressed message with the
- * exact min-max one that it computes
+ * as fk_decode_core, with the code's recovery offset; a non-null exact replaces
+ * the compressed message with the exact min-max one that it computes
  */
-int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int imax, int tau,
+int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int recover, int imax, int tau,
                   fk_exact_cn_t exact, const int *chan, fk_trace_t *trace, int *dec,
                   fk_status_t *status);
 
@@ -94,7 +96,7 @@ void fk_minmax_cn(int q, int nb, const float (*qs)[FK_Q_CAP], float (*delta)[FK_
  * compress applies the fixed-point compression and recovery to real values, and
  * tau > 0 stops on the valid-layer rule instead of the syndrome
  */
-int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax, int compress,
-                    int tau, const double *llr, int *dec);
+int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int recover, int imax,
+                    int compress, int tau, const double *llr, int *dec);
 
 #endif

@@ -1,6 +1,8 @@
+#include <limits.h>
 #include <stdlib.h>
 #include <string.h>
 
+#include "fk_chan.h"
 #include "fk_core.h"
 
 #define SCALE 0.75f
@@ -114,7 +116,7 @@ static int syndrome_zero(int q, int z, const fk_code_t *code, float (*post)[FK_Q
 #define SHORT_STEP 4096.0f
 #define SHORT_TOP 100000.0f
 
-static void short_cn(const fk_field_t *field, int nb, const float (*qs)[FK_Q_CAP],
+static void short_cn(const fk_field_t *field, int nb, int recover, const float (*qs)[FK_Q_CAP],
                      const int *zref, float (*delta)[FK_Q_CAP]) {
   int q = field->q;
   int fixed[FK_NB_CAP][FK_Q_CAP];
@@ -128,15 +130,21 @@ static void short_cn(const fk_field_t *field, int nb, const float (*qs)[FK_Q_CAP
   fk_msg_t msg;
   fk_cn_core(field, nb, (const int(*)[FK_Q_CAP])fixed, zref, &msg);
 
+  /* the offset counts steps of the fixed-point channel input, and nothing saturates */
+  fk_field_t real = *field;
+  float input_step = 1000.0f / (field->q == 32 ? FK_CHAN_GF32_SCALE : FK_CHAN_GF64_SCALE);
+  int real_recover = (int)(recover * input_step * SHORT_STEP + 0.5f);
+  real.msg_max = INT_MAX;
+
   /* back to the delta domain of each lane */
   for (int j = 0; j < nb; j++) {
-    fk_c2v_core(field, &msg, j, r);
+    fk_c2v_core(&real, &msg, j, real_recover, r);
     for (int e = 0; e < q; e++) delta[j][e] = r[e ^ msg.zstar[j]] / SHORT_STEP;
   }
 }
 
-int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax, int compress,
-                    int tau, const double *llr, int *dec) {
+int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int recover, int imax,
+                    int compress, int tau, const double *llr, int *dec) {
   int q = field->q;
   int z = field->z;
   int nb = code->nb;
@@ -199,7 +207,7 @@ int fk_float_decode(const fk_field_t *field, const fk_code_t *code, int imax, in
 
     /* check node, exact or compressed */
     if (compress) {
-      short_cn(field, nb, (const float(*)[FK_Q_CAP])qs, zref, delta);
+      short_cn(field, nb, recover, (const float(*)[FK_Q_CAP])qs, zref, delta);
     } else {
       fk_minmax_cn(q, nb, (const float(*)[FK_Q_CAP])qs, delta);
     }

@@ -17,6 +17,7 @@ static fk_field_t field;
 static int field_ready;
 static fk_code_t slots[SLOT_CAP];
 static int slot_ready[SLOT_CAP];
+static int slot_recover[SLOT_CAP];
 static frame_t **frames;
 static int frame_cap;
 
@@ -41,6 +42,7 @@ void fk_model_init(int q) {
   free_frames();
   memset(slots, 0, sizeof(slots));
   memset(slot_ready, 0, sizeof(slot_ready));
+  memset(slot_recover, 0, sizeof(slot_recover));
   field_ready = (fk_field_init(&field, q) == 0);
 }
 
@@ -57,7 +59,13 @@ void fk_model_set_code(int slot, int nb, int mb, const int *shift, const int *mu
   int n_total = nb * field.z;
   if (n_total > FK_N_CAP) n_total = FK_N_CAP;
   for (int n = 0; n < n_total; n++) code->mult[n] = mult[n];
+  slot_recover[slot] = 0;
   slot_ready[slot] = 1;
+}
+
+void fk_model_set_recover(int slot, int offset) {
+  if (slot < 0 || slot >= SLOT_CAP || offset < 0 || offset > 7) return;
+  slot_recover[slot] = offset;
 }
 
 int fk_model_decode(int slot, int imax, int tau, const int *chan) {
@@ -65,8 +73,8 @@ int fk_model_decode(int slot, int imax, int tau, const int *chan) {
 
   frame_t *frame = calloc(1, sizeof(*frame));
   if (!frame) return -1;
-  if (fk_decode_core(&field, &slots[slot], imax, tau, chan, &frame->trace, frame->dec,
-                     &frame->status)) {
+  if (fk_decode_opt(&field, &slots[slot], slot_recover[slot], imax, tau, NULL, chan,
+                    &frame->trace, frame->dec, &frame->status)) {
     free(frame);
     return -1;
   }

@@ -18,6 +18,9 @@ void fk_model_init(int q);
 /* code slot tables: shift[b * FK_NB_CAP + j], mult[n] */
 void fk_model_set_code(int slot, int nb, int mb, const int *shift, const int *mult);
 
+/* recovery offset 0 to 7 of a slot, after its code; fk_model_set_code sets 0 */
+void fk_model_set_recover(int slot, int offset);
+
 /*
  * decode one frame; chan holds FK_N_CAP * 5 bit LLRs (gf32, symbol-major,
  * chan[n * 5 + k]) or FK_N_CAP * 64 metrics (gf64, chan[n * 64 + a]);

@@ -117,6 +117,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--shift-file", help="explicit shifts, one block row a line")
     parser.add_argument("--mult-offsets", help="comma-separated per-block offsets t_j")
+    parser.add_argument("--recover-offset", type=int, default=0, choices=range(8),
+                        help="recovery offset of the code, written when nonzero")
     parser.add_argument("--gen", help="also write the null-space generator here")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
@@ -178,6 +180,10 @@ def main():
         "four_cycles": len(cycles),
         "seed": args.seed,
         "mult_offsets": offsets,
+    }
+    if args.recover_offset:
+        table["recover_offset"] = args.recover_offset
+    table |= {
         "shift": shift,
         "mult": mult,
     }

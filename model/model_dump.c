@@ -37,6 +37,7 @@ int main(int argc, char **argv) {
   fk_model_init(q);
   fk_chan_code_tables(code, shift, mult);
   fk_model_set_code(0, nb, fk_chan_code_mb(code), shift, mult);
+  fk_model_set_recover(0, fk_chan_code_recover(code));
   int handle = fk_model_decode(0, imax, tau, chan);
   if (handle < 0) return 2;
 

@@ -189,15 +189,70 @@ static void recovery_tests(void) {
   msg.zstar[1] = 0;
 
   int r[FK_Q_CAP];
-  fk_c2v_core(&f, &msg, 0, r);
+  fk_c2v_core(&f, &msg, 0, 0, r);
   int ok = r[4] == 0 && r[5] == 6 && r[6] == 12 && r[7] == 8 && r[3] == 10 && r[0] == 10 &&
            r[31] == 10;
-  fk_c2v_core(&f, &msg, 1, r);
+  fk_c2v_core(&f, &msg, 1, 0, r);
   ok &= r[0] == 0 && r[1] == 3 && r[2] == 12 && r[3] == 8 && r[7] == 10 && r[4] == 10;
   msg.zstar[3] = 0;
-  fk_c2v_core(&f, &msg, 3, r);
+  fk_c2v_core(&f, &msg, 3, 0, r);
   ok &= r[0] == 0 && r[7] == 47 && r[9] == 47 && r[31] == 47;
   check(ok, "C2V recovery, E on pa and pb lanes, I elsewhere, entry L's value outside");
+
+  /* offset 2: I_L + 2 on every lane, E_L where smaller on pa_L and pb_L */
+  msg.zstar[3] = 4;
+  fk_c2v_core(&f, &msg, 0, 2, r);
+  ok = r[4] == 0 && r[5] == 6 && r[6] == 12 && r[7] == 8 && r[3] == 10 && r[0] == 12 &&
+       r[31] == 12;
+  fk_c2v_core(&f, &msg, 1, 2, r);
+  ok &= r[0] == 0 && r[1] == 3 && r[3] == 8 && r[7] == 10 && r[4] == 12;
+  msg.zstar[3] = 0;
+  fk_c2v_core(&f, &msg, 3, 2, r);
+  ok &= r[0] == 0 && r[7] == 47 && r[9] == 12 && r[31] == 12;
+  msg.extr[3] = 11;
+  fk_c2v_core(&f, &msg, 3, 2, r);
+  ok &= r[7] == 11 && r[9] == 11 && r[31] == 11;
+  fk_c2v_core(&f, &msg, 3, 0, r);
+  ok &= r[9] == 11;
+  check(ok, "C2V recovery gf32 offset 2, I_L + 2 outside the entries, E_L below it on pa_L and pb_L");
+
+  /* saturation at 63 */
+  msg.intr[3] = 58;
+  msg.extr[3] = 63;
+  fk_c2v_core(&f, &msg, 0, 7, r);
+  ok = r[3] == 58 && r[0] == 63 && r[31] == 63;
+  fk_c2v_core(&f, &msg, 3, 7, r);
+  ok &= r[7] == 63 && r[9] == 63;
+  fk_c2v_core(&f, &msg, 0, 5, r);
+  ok &= r[0] == 63;
+  fk_c2v_core(&f, &msg, 0, 4, r);
+  ok &= r[0] == 62;
+  check(ok, "C2V recovery offset 4, 5 and 7, saturated at 63");
+
+  /* gf64, offset 1 */
+  fk_field_init(&f, 64);
+  memset(&msg, 0, sizeof(msg));
+  for (int i = 0; i < 8; i++) {
+    msg.sym[i] = i + 1;
+    msg.intr[i] = 2 * i;
+    msg.extr[i] = 2 * i + 5;
+    msg.pos_a[i] = i;
+    msg.pos_b[i] = i == 7 ? 5 : i;
+  }
+  fk_c2v_core(&f, &msg, 0, 1, r);
+  ok = r[0] == 0 && r[1] == 5 && r[8] == 14 && r[9] == 15 && r[63] == 15;
+  fk_c2v_core(&f, &msg, 7, 1, r);
+  ok &= r[8] == 19 && r[9] == 15 && r[63] == 15;
+  fk_c2v_core(&f, &msg, 5, 1, r);
+  ok &= r[6] == 15 && r[8] == 19 && r[40] == 15;
+  msg.extr[7] = 14;
+  fk_c2v_core(&f, &msg, 5, 1, r);
+  ok &= r[8] == 14 && r[40] == 14;
+  fk_c2v_core(&f, &msg, 0, 1, r);
+  ok &= r[9] == 15;
+  fk_c2v_core(&f, &msg, 0, 0, r);
+  ok &= r[9] == 14 && r[63] == 14;
+  check(ok, "C2V recovery gf64 offset 1, I_L + 1 outside the entries, E_L below it on pa_L and pb_L");
 }
 
 static void conv_tests(void) {
@@ -289,6 +344,83 @@ static void load_model_code(int code, int slot) {
   static int mult[FK_N_CAP];
   fk_chan_code_tables(code, shift, mult);
   fk_model_set_code(slot, fk_chan_code_nb(code), fk_chan_code_mb(code), shift, mult);
+  fk_model_set_recover(slot, fk_chan_code_recover(code));
+}
+
+/* a copy of codes/small32.json with the key set to value, or without it */
+static int load_with_offset(const char *work, const char *value) {
+  FILE *in = fopen("codes/small32.json", "r");
+  if (!in) return -1;
+  char path[512];
+  snprintf(path, sizeof(path), "%s/recover_%s.json", work, value ? value : "none");
+  FILE *out = fopen(path, "w");
+  if (!out) {
+    fclose(in);
+    return -1;
+  }
+  char line[8192];
+  int first = 1;
+  while (fgets(line, sizeof(line), in)) {
+    fputs(line, out);
+    if (first && value) fprintf(out, "  \"recover_offset\": %s,\n", value);
+    first = 0;
+  }
+  fclose(in);
+  fclose(out);
+  return fk_chan_code_load(path);
+}
+
+static void offset_table_tests(const char *work) {
+  int none = load_with_offset(work, NULL);
+  int three = load_with_offset(work, "3");
+  int eight = load_with_offset(work, "8");
+  int negative = load_with_offset(work, "-1");
+  check(none >= 0 && three >= 0 && eight < 0 && negative < 0 && fk_chan_code_recover(none) == 0 &&
+            fk_chan_code_recover(three) == 3,
+        "recover_offset: absent reads 0, 3 is kept, 8 and -1 are refused");
+  if (three < 0) return;
+
+  /* the slot's offset reaches the decoder and a new code clears it */
+  fk_field_t field;
+  fk_code_t tables;
+  memset(&tables, 0, sizeof(tables));
+  fk_field_init(&field, 32);
+  int shift[FK_MB_CAP * FK_NB_CAP];
+  tables.nb = fk_chan_code_nb(three);
+  tables.mb = fk_chan_code_mb(three);
+  fk_chan_code_tables(three, shift, tables.mult);
+  for (int b = 0; b < FK_MB_CAP; b++) {
+    for (int j = 0; j < FK_NB_CAP; j++) tables.shift[b][j] = shift[b * FK_NB_CAP + j];
+  }
+  static int x[FK_N_CAP], chan[FK_CHAN_LEN_CAP], dec[FK_N_CAP], want[FK_N_CAP],
+      plain[FK_N_CAP];
+  fk_status_t status, plain_status;
+  int differ = 0, agree = 1;
+  fk_model_init(32);
+  for (int f = 0; f < 20; f++) {
+    fk_chan_random_codeword(three, 40 + f, x);
+    fk_chan_awgn(three, x, 3500, 40 + f, chan);
+    fk_decode_opt(&field, &tables, 3, 8, 93, NULL, chan, NULL, want, &status);
+    fk_decode_opt(&field, &tables, 0, 8, 93, NULL, chan, NULL, plain, &plain_status);
+    differ += status.term_layer != plain_status.term_layer || !same(want, plain, 124);
+
+    load_model_code(three, 2);
+    int handle = fk_model_decode(2, 8, 93, chan);
+    int term, iters, conv;
+    fk_model_result(handle, dec, &term, &iters, &conv);
+    agree &= handle >= 0 && term == status.term_layer && same(dec, want, 124);
+    fk_model_free(handle);
+
+    load_model_code(none, 2);
+    handle = fk_model_decode(2, 8, 93, chan);
+    fk_model_result(handle, dec, &term, &iters, &conv);
+    agree &= handle >= 0 && term == plain_status.term_layer && same(dec, plain, 124);
+    fk_model_free(handle);
+  }
+  check(agree && differ > 0 && fk_decode_opt(&field, &tables, 8, 8, 93, NULL, chan, NULL, dec,
+                                             &status) == -1,
+        "slot offset from the table reaches the decoder (%d of 20 frames change), 8 refused",
+        differ);
 }
 
 /* per-layer invariants of a decoded frame */
@@ -518,7 +650,7 @@ static void decode_tests(const char *path, const char *gen, const char *work) {
   for (int f = 0; f < 3; f++) {
     fk_chan_random_codeword(code, 300 + f, x);
     fk_chan_awgn_real(code, x, ebn0_mdb / 1000.0, 400 + f, chan, llr);
-    fk_float_decode(&field, &tables, 4, 0, 0, llr, dec);
+    fk_float_decode(&field, &tables, 0, 4, 0, 0, llr, dec);
     all_ok &= same(dec, x, n_total);
   }
   check(all_ok, "%s: floating-point decoder on noisy frames", base);
@@ -566,6 +698,7 @@ int main(int argc, char **argv) {
   recovery_tests();
   conv_tests();
   pack_tests();
+  offset_table_tests(work);
   for (int i = first; i < argc; i++) {
     decode_tests(argv[i], gen_code && !strcmp(gen_code, argv[i]) ? gen_file : NULL, work);
   }

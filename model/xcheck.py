@@ -69,9 +69,15 @@ def check_node(q, l, qs, z):
     return theta, entries, zstar
 
 
-def recover(q, entries, zstar, lane):
+def recover(q, entries, zstar, lane, offset):
     _, last_intr, last_extr, last_pa, last_pb = entries[-1]
-    r = [last_extr if lane in (last_pa, last_pb) else last_intr] * q
+    last_hit = lane in (last_pa, last_pb)
+    rest = last_extr if last_hit else last_intr
+    if offset:
+        rest = min(63, last_intr + offset)
+        if last_hit:
+            rest = min(rest, last_extr)
+    r = [rest] * q
     r[zstar] = 0
     for sym, intr, extr, pa, pb in entries:
         r[sym ^ zstar] = extr if lane in (pa, pb) else intr
@@ -85,6 +91,7 @@ def decode(table, chan, imax, tau):
     per = 5 if q == 32 else 64
     n_total, m_total = nb * z, mb * z
     mult = table["mult"]
+    offset = table.get("recover_offset", 0)
     post = [channel(field, chan[n * per:(n + 1) * per], mult[n]) for n in range(n_total)]
     stored = [None] * m_total
     hard = [None] * n_total
@@ -101,7 +108,7 @@ def decode(table, chan, imax, tau):
             addr = (r + table["shift"][b][j]) % z
             n = j * z + addr
             old = stored[row] if t >= m_total else None
-            rold = recover(q, old[1], old[2][j], j) if old else [0] * q
+            rold = recover(q, old[1], old[2][j], j, offset) if old else [0] * q
             qv = [post[n][a] - rold[a] for a in range(q)]
             zj = qv.index(min(qv))
             qp = [min(63, v - qv[zj]) for v in qv]
@@ -112,7 +119,7 @@ def decode(table, chan, imax, tau):
         valid = theta == 0 and (t < z or all(hard[n] == zj for n, _, zj, _, _ in lanes))
         writes = []
         for j, (n, addr, zj, qp, _) in enumerate(lanes):
-            rnew = recover(q, entries, zstar[j], j)
+            rnew = recover(q, entries, zstar[j], j, offset)
             new = [min(127, qp[a] + rnew[a]) for a in range(q)]
             post[n] = new
             low = min(new)
