@@ -9,6 +9,7 @@ module fk_c2v_recover
     input  lane_t    [L-1:0] pos_b,
     input  sym_t             offset,
     input  lane_t            lane,
+    input  recover_t         recover,
     output msg_vec_t         c2v
 );
 
@@ -21,6 +22,25 @@ module fk_c2v_recover
     assign deviates           = pos_a[entry] == lane || pos_b[entry] == lane;
     assign entry_value[entry] = deviates ? extr[entry] : intr[entry];
     assign entry_sym[entry]   = sym[entry] ^ offset;
+  end
+
+  // value outside the entries
+  logic           last_deviates;
+  logic [MSG_W:0] rest_sum;
+  msg_t           rest_value;
+
+  assign last_deviates = pos_a[L-1] == lane || pos_b[L-1] == lane;
+  assign rest_sum      = {1'b0, intr[L-1]} + (MSG_W+1)'(recover);
+
+  always_comb begin
+    if (recover == '0) begin
+      rest_value = entry_value[L-1];
+    end else begin
+      rest_value = rest_sum[MSG_W] ? msg_t'(MSG_MAX) : rest_sum[MSG_W-1:0];
+      if (last_deviates && rest_value > extr[L-1]) begin
+        rest_value = extr[L-1];
+      end
+    end
   end
 
   // entry symbols are nonzero and distinct, so at most one entry hits a symbol
@@ -45,7 +65,7 @@ module fk_c2v_recover
       end else if (|hit) begin
         c2v[x] = hit_value;
       end else begin
-        c2v[x] = entry_value[L-1];
+        c2v[x] = rest_value;
       end
     end
   end

@@ -13,6 +13,7 @@ module fk_llr_update
     input  cn_write_t                cn_llr_write_s7,
     input  layer_desc_t              pipe_llr_desc_s8,
     // verilator lint_on UNUSEDSIGNAL
+    input  recover_t    [       1:0] seq_llr_recover,
     input  stop_table_t              term_all_stops,
     output llr_write_t               llr_term_write_s8
 );
@@ -40,6 +41,7 @@ module fk_llr_update
   lane_t    [     L-1:0] cn_pos_a_s8;
   lane_t    [     L-1:0] cn_pos_b_s8;
 
+  recover_t              recover_s8;
   logic                  live_s8;
   logic     [NB_MAX-1:0] lane_write_s8;
   llr_vec_t [NB_MAX-1:0] llr_new_s8;
@@ -115,6 +117,7 @@ module fk_llr_update
   end
 
   // write only for a live layer
+  assign recover_s8    = seq_llr_recover[pipe_llr_desc_s8.code_slot];
   assign live_s8       = layer_live(pipe_llr_desc_s8, term_all_stops);
   assign lane_write_s8 = pipe_llr_desc_s8.lane_en & {NB_MAX{live_s8}};
 
@@ -123,14 +126,15 @@ module fk_llr_update
 
     // new C2V
     fk_c2v_recover u_c2v_new (
-        .sym   (cn_sym_s8),
-        .intr  (cn_intr_s8),
-        .extr  (cn_extr_s8),
-        .pos_a (cn_pos_a_s8),
-        .pos_b (cn_pos_b_s8),
-        .offset(offset_s8[lane]),
-        .lane  (lane_t'(lane)),
-        .c2v   (c2v_new_s8)
+        .sym    (cn_sym_s8),
+        .intr   (cn_intr_s8),
+        .extr   (cn_extr_s8),
+        .pos_a  (cn_pos_a_s8),
+        .pos_b  (cn_pos_b_s8),
+        .offset (offset_s8[lane]),
+        .lane   (lane_t'(lane)),
+        .recover(recover_s8),
+        .c2v    (c2v_new_s8)
     );
 
     // two 6-bit values stay below 127, so the sum needs no clamp

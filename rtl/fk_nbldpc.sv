@@ -33,6 +33,7 @@ module fk_nbldpc
   logic ports_open;
 
   code_slot_t [1:0] seq_all_code_slots;
+  recover_t [1:0] seq_all_recover;
   frame_start_t ingest_seq_start;
   logic seq_ingest_start_ok;
   logic ingest_seq_first_valid;
@@ -136,6 +137,9 @@ module fk_nbldpc
     .cn_store_write_s7 (cn_all_write_s7)
   );
 
+  assign seq_all_recover[0] = seq_all_code_slots[0].recover;
+  assign seq_all_recover[1] = seq_all_code_slots[1].recover;
+
   // variable-node lanes
   for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_lane
     fk_vn_lane #(
@@ -146,6 +150,7 @@ module fk_nbldpc
       .pipe_vn_desc_s1      (pipe_all_desc_s1),
       .store_vn_msg_s1      (store_vn_msg_s1),
       .pipe_vn_desc_s2      (pipe_all_desc_s2),
+      .seq_vn_recover       (seq_all_recover),
       .ingest_vn_llr_s2     (ingest_vn_llr_s2[lane]),
       .llr_vn_post_s2       (llr_vn_post_s2[lane]),
       .vn_all_zref_s4       (vn_all_zref_s4[lane]),
@@ -177,6 +182,7 @@ module fk_nbldpc
     .vn_llr_zref_s4    (vn_all_zref_s4),
     .cn_llr_write_s7   (cn_all_write_s7),
     .pipe_llr_desc_s8  (pipe_all_desc_s8),
+    .seq_llr_recover   (seq_all_recover),
     .term_all_stops    (term_all_stops),
     .llr_term_write_s8 (llr_term_write_s8)
   );

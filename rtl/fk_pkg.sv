@@ -20,6 +20,7 @@ package fk_pkg;
   localparam int unsigned BROW_W = 2;
   localparam int unsigned TAU_W = $clog2(M_MAX + 1);
   localparam int unsigned SEQ_W = 16;
+  localparam int unsigned RECOVER_W = 3;
   localparam int unsigned OUT_W = 128;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
@@ -46,6 +47,7 @@ package fk_pkg;
   typedef logic [CN_ROW_W-1:0] cn_row_t;
   typedef logic [BIT_LLR_W-1:0] bit_llr_t;
   typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [RECOVER_W-1:0] recover_t;
 
   // vectors over the field
   typedef llr_t [Q-1:0] llr_vec_t;
@@ -69,6 +71,7 @@ package fk_pkg;
     logic valid;
     logic [NB_W-1:0] nb;
     logic [MB_W-1:0] mb;
+    recover_t recover;
     addr_t [MB_MAX-1:0][NB_MAX-1:0] shift;
     sym_t [NB_MAX-1:0][Z-1:0] mult;
   } code_slot_t;

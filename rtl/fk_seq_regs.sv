@@ -43,6 +43,7 @@ module fk_seq_regs
   localparam logic [OFFSET_W-1:0] WORD_FRAMES_ERR = 'h8;
   localparam logic [OFFSET_W-1:0] WORD_CTRL = 'h0;
   localparam logic [OFFSET_W-1:0] WORD_GEOM = 'h1;
+  localparam logic [OFFSET_W-1:0] WORD_RECOVER = 'h2;
 
   // SHIFT words 0x100 + 32b + j, MULT words 0x400 + n
   localparam int unsigned SHIFT_COL_W = 5;
@@ -81,6 +82,7 @@ module fk_seq_regs
     SEL_FRAMES_ERR,
     SEL_CTRL,
     SEL_GEOM,
+    SEL_RECOVER,
     SEL_SHIFT,
     SEL_MULT
   } reg_sel_e;
@@ -129,6 +131,7 @@ module fk_seq_regs
   logic [1:0] slot_valid;
   logic [1:0][NB_W-1:0] slot_nb;
   logic [1:0][MB_W-1:0] slot_mb;
+  recover_t [1:0] slot_recover;
   addr_t [1:0][MB_MAX-1:0][NB_MAX-1:0] shift_table;
   mult_flat_t [1:0] mult_table;
   mult_window_t mult_window;
@@ -176,6 +179,8 @@ module fk_seq_regs
         sel = SEL_CTRL;
       end else if (offset == WORD_GEOM) begin
         sel = SEL_GEOM;
+      end else if (offset == WORD_RECOVER) begin
+        sel = SEL_RECOVER;
       end else if (offset[OFFSET_W-1-:SHIFT_TAG_W] == SHIFT_TAG) begin
         if (shift_col < SHIFT_COL_W'(NB_MAX)) begin
           sel = SEL_SHIFT;
@@ -211,6 +216,9 @@ module fk_seq_regs
             pwdata[GEOM_MB_LSB+:MB_W] >= MB_W'(MB_MIN) &&
             pwdata[GEOM_MB_LSB+:MB_W] <= MB_W'(MB_MAX);
       end
+      SEL_RECOVER: begin
+        wdata_ok = pwdata[APB_DATA_W-1:RECOVER_W] == '0;
+      end
       SEL_SHIFT: begin
         wdata_ok = pwdata < Z;
       end
@@ -228,7 +236,7 @@ module fk_seq_regs
   assign bad_request = sel == SEL_NONE || (pwrite && (read_only || pstrb != 4'hF || !wdata_ok));
 
   // these writes also need the slot neither VALID nor busy
-  assign guarded = pwrite && (sel inside {SEL_GEOM, SEL_SHIFT, SEL_MULT} ||
+  assign guarded = pwrite && (sel inside {SEL_GEOM, SEL_RECOVER, SEL_SHIFT, SEL_MULT} ||
                               (sel == SEL_CTRL && pwdata[0]));
 
   // read windows are padded to a power of two so that no index falls off the end
@@ -245,6 +253,7 @@ module fk_seq_regs
       SEL_GEOM: begin
         table_rdata = APB_DATA_W'({slot_mb[slot], {(GEOM_MB_LSB - NB_W) {1'b0}}, slot_nb[slot]});
       end
+      SEL_RECOVER: table_rdata = APB_DATA_W'(slot_recover[slot]);
       SEL_SHIFT: table_rdata = APB_DATA_W'(shift_window[shift_col]);
       SEL_MULT: table_rdata = APB_DATA_W'(mult_window[mult_index]);
       default: table_rdata = '0;
@@ -374,6 +383,7 @@ module fk_seq_regs
         slot_valid[s] <= 1'b0;
         slot_nb[s] <= NB_W'(NB_MAX);
         slot_mb[s] <= MB_W'(MB_MAX);
+        slot_recover[s] <= '0;
         busy_count[s] <= '0;
         busy_up_q[s] <= 1'b0;
         busy_down_q[s] <= 1'b0;
@@ -384,6 +394,9 @@ module fk_seq_regs
         if (slot_write && sel_q == SEL_GEOM) begin
           slot_nb[s] <= pwdata[NB_W-1:0];
           slot_mb[s] <= pwdata[GEOM_MB_LSB+:MB_W];
+        end
+        if (slot_write && sel_q == SEL_RECOVER) begin
+          slot_recover[s] <= pwdata[RECOVER_W-1:0];
         end
         busy_up_q[s] <= busy_up;
         busy_down_q[s] <= busy_down;
@@ -404,6 +417,7 @@ module fk_seq_regs
     assign code_slots[s].valid = slot_valid[s];
     assign code_slots[s].nb = slot_nb[s];
     assign code_slots[s].mb = slot_mb[s];
+    assign code_slots[s].recover = slot_recover[s];
     assign code_slots[s].shift = shift_table[s];
     assign code_slots[s].mult = mult_table[s];
   end

@@ -11,6 +11,7 @@ module fk_vn_lane
     input  cn_msg_t     store_vn_msg_s1,
     input  layer_desc_t pipe_vn_desc_s2,
     // verilator lint_on UNUSEDSIGNAL
+    input  recover_t    [1:0] seq_vn_recover,
     input  llr_vec_t    ingest_vn_llr_s2,
     input  llr_vec_t    llr_vn_post_s2,
     output sym_t        vn_all_zref_s4,
@@ -66,14 +67,15 @@ module fk_vn_lane
 
   // old C2V in S1
   fk_c2v_recover u_c2v_old (
-      .sym   (store_vn_msg_s1.sym),
-      .intr  (store_vn_msg_s1.intr),
-      .extr  (store_vn_msg_s1.extr),
-      .pos_a (store_vn_msg_s1.pos_a),
-      .pos_b (store_vn_msg_s1.pos_b),
-      .offset(store_vn_msg_s1.zstar[LANE]),
-      .lane  (lane_t'(LANE)),
-      .c2v   (c2v_old_s1)
+      .sym    (store_vn_msg_s1.sym),
+      .intr   (store_vn_msg_s1.intr),
+      .extr   (store_vn_msg_s1.extr),
+      .pos_a  (store_vn_msg_s1.pos_a),
+      .pos_b  (store_vn_msg_s1.pos_b),
+      .offset (store_vn_msg_s1.zstar[LANE]),
+      .lane   (lane_t'(LANE)),
+      .recover(seq_vn_recover[pipe_vn_desc_s1.code_slot]),
+      .c2v    (c2v_old_s1)
   );
 
   // MSG_MAX - R, and iteration 0 has no old message

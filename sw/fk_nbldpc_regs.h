@@ -87,11 +87,13 @@
 
 #define FK_NBLDPC_CTRL 0x000u
 #define FK_NBLDPC_GEOM 0x004u
+#define FK_NBLDPC_RECOVER 0x008u
 #define FK_NBLDPC_SHIFT_BASE 0x400u
 #define FK_NBLDPC_MULT_BASE 0x1000u
 
 #define FK_NBLDPC_CTRL_ADDR(slot) (FK_NBLDPC_SLOT_BASE(slot) + FK_NBLDPC_CTRL)
 #define FK_NBLDPC_GEOM_ADDR(slot) (FK_NBLDPC_SLOT_BASE(slot) + FK_NBLDPC_GEOM)
+#define FK_NBLDPC_RECOVER_ADDR(slot) (FK_NBLDPC_SLOT_BASE(slot) + FK_NBLDPC_RECOVER)
 #define FK_NBLDPC_SHIFT_ADDR(slot, brow, col)                                                      \
   (FK_NBLDPC_SLOT_BASE(slot) + FK_NBLDPC_SHIFT_BASE +                                              \
    4u * (32u * (unsigned)(brow) + (unsigned)(col)))
@@ -111,6 +113,11 @@
 #define FK_NBLDPC_GEOM_MB_MASK 0x00000700u
 #define FK_NBLDPC_GEOM_RESET                                                                       \
   ((FK_NBLDPC_NB_MAX << FK_NBLDPC_GEOM_NB_SHIFT) | (FK_NBLDPC_MB_MAX << FK_NBLDPC_GEOM_MB_SHIFT))
+
+/* RECOVER */
+#define FK_NBLDPC_RECOVER_OFFSET_SHIFT 0u
+#define FK_NBLDPC_RECOVER_OFFSET_MASK 0x00000007u
+#define FK_NBLDPC_RECOVER_RESET 0u
 
 /* SHIFT and MULT entries, not reset */
 #define FK_NBLDPC_SHIFT_VALUE_SHIFT 0u

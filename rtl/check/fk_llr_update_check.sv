@@ -5,6 +5,7 @@ module fk_llr_update_check
     input logic                     clk,
     input logic                     rst_n,
     input layer_desc_t              pipe_llr_desc_s8,
+    input recover_t                 recover_s8,
     input stop_table_t              term_all_stops,
     input logic                     cn_write_valid_s7,
     input sym_t        [     L-1:0] cn_write_sym_s7,
@@ -13,7 +14,8 @@ module fk_llr_update_check
     input llr_vec_t    [NB_MAX-1:0] llr_new_s8
 );
 
-  // Q' is at most MSG_MAX and a C2V value at most the largest scaled V2C, so a write stays below LLR_MAX.
+  // Q' is at most MSG_MAX and a C2V value at most the largest scaled V2C plus the slot's
+  // recovery offset, so a write stays below LLR_MAX.
   localparam int unsigned SCALED_MAX = (3 * MSG_MAX + 2) >> 2;
   localparam int unsigned WRITE_MAX = MSG_MAX + SCALED_MAX;
 
@@ -24,10 +26,10 @@ module fk_llr_update_check
   logic symbols_distinct_s7;
 
   function automatic logic written_in_range(logic [NB_MAX-1:0] lane_write,
-                                            llr_vec_t [NB_MAX-1:0] llr);
+                                            llr_vec_t [NB_MAX-1:0] llr, recover_t recover);
     for (int lane = 0; lane < NB_MAX; lane++) begin
       for (int a = 0; a < Q; a++) begin
-        if (lane_write[lane] && llr[lane][a] > llr_t'(WRITE_MAX)) begin
+        if (lane_write[lane] && int'(llr[lane][a]) > WRITE_MAX + int'(recover)) begin
           return 1'b0;
         end
       end
@@ -61,7 +63,7 @@ module fk_llr_update_check
   end
 
   assign live_expected_s8    = layer_live(pipe_llr_desc_s8, term_all_stops);
-  assign written_in_range_s8 = written_in_range(lane_write_s8, llr_new_s8);
+  assign written_in_range_s8 = written_in_range(lane_write_s8, llr_new_s8, recover_s8);
   assign symbols_distinct_s7 = symbols_distinct(cn_write_sym_s7);
 
   // writes
@@ -90,6 +92,7 @@ bind fk_llr_update fk_llr_update_check u_llr_update_check (
     .clk              (clk),
     .rst_n            (rst_n),
     .pipe_llr_desc_s8 (pipe_llr_desc_s8),
+    .recover_s8       (recover_s8),
     .term_all_stops   (term_all_stops),
     .cn_write_valid_s7(cn_llr_write_s7.valid),
     .cn_write_sym_s7  (cn_llr_write_s7.msg.sym),
