@@ -137,6 +137,7 @@ module fk_tb;
   int slot_next_code[2];
   int geom_nb[2];
   int geom_mb[2];
+  int slot_recover[2];
   bit tlast_now;
   int limit_same_cycle;
   logic [1:0] error_flags;
@@ -275,6 +276,7 @@ module fk_tb;
       reg_read(base, data);
     end while (data[8]);
     reg_write(base + 'h4, nb | (mb << 8));
+    reg_write(base + 'h8, dv_code_param(code, CODE_RECOVER));
     for (int b = 0; b < mb; b++) begin
       for (int j = 0; j < nb; j++) begin
         reg_write(base + 'h400 + 4 * (32 * b + j), dv_code_shift(code, b, j));
@@ -452,6 +454,7 @@ module fk_tb;
     for (int slot = 0; slot < 2; slot++) begin
       geom_nb[slot] = int'(NB_MAX);
       geom_mb[slot] = int'(MB_MAX);
+      slot_recover[slot] = 0;
     end
   endfunction
 
@@ -508,7 +511,7 @@ module fk_tb;
     int m;
     m = fr.mb * int'(Z);
     for (int k = 0; k < fr.layers; k++) begin
-      flags = dv_model_corner(fr.handle, k, fr.nb);
+      flags = dv_model_corner(fr.handle, k, fr.nb, fr.recover);
       if (flags < 0) begin
         fail($sformatf("frame=%0d model trace does not rebuild the CN message of layer %0d",
                        fr.index, k));
@@ -739,7 +742,8 @@ module fk_tb;
       fr.mb = dv_code_param(fr.code, CODE_MB);
       fr.n = dv_code_param(fr.code, CODE_N);
       fr.dec_beats = dv_code_param(fr.code, CODE_DEC_BEATS);
-      fr.handle = dv_frame_decode(fr.id, fr.slot, fr.imax, fr.tau);
+      fr.recover = slot_recover[fr.slot];
+      fr.handle = dv_frame_decode(fr.id, fr.slot, fr.imax, fr.tau, fr.recover);
       if (fr.handle < 0) begin
         fail($sformatf("model refused frame %0d", fr.index));
         fr.decoded = 1'b0;
@@ -808,6 +812,10 @@ module fk_tb;
       slot = (addr - SLOT_BASE) / SLOT_SPAN;
       geom_nb[slot] = int'(pwdata[4:0]);
       geom_mb[slot] = int'(pwdata[10:8]);
+    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == 8)
+    begin
+      slot = (addr - SLOT_BASE) / SLOT_SPAN;
+      slot_recover[slot] = int'(pwdata[2:0]);
     end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == 0)
     begin
       slot = (addr - SLOT_BASE) / SLOT_SPAN;
@@ -1346,6 +1354,8 @@ module fk_tb;
                       int'(slot_valid[slot]));
       expect_register($sformatf("GEOM[%0d]", slot), SLOT_BASE + slot * SLOT_SPAN + 'h4,
                       geom_nb[slot] | (geom_mb[slot] << 8));
+      expect_register($sformatf("RECOVER[%0d]", slot), SLOT_BASE + slot * SLOT_SPAN + 'h8,
+                      slot_recover[slot]);
     end
   endtask
 

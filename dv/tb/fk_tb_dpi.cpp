@@ -104,7 +104,8 @@ int dv_rand(int range) {
 
 int dv_code_load(const char *path) { return fk_chan_code_load(path); }
 
-// code parameter by name index: 0 q, 1 z, 2 nb, 3 mb, 4 n, 5 k, 6 beats, 7 decision beats
+// code parameter by name index: 0 q, 1 z, 2 nb, 3 mb, 4 n, 5 k, 6 beats, 7 decision beats,
+// 8 recovery offset
 int dv_code_param(int code, int which) {
   switch (which) {
     case 0:
@@ -123,6 +124,8 @@ int dv_code_param(int code, int which) {
       return fk_chan_code_beats(code);
     case 7:
       return fk_chan_code_dec_beats(code);
+    case 8:
+      return fk_chan_code_recover(code);
     default:
       return -1;
   }
@@ -132,13 +135,15 @@ int dv_code_shift(int code, int b, int j) { return fk_chan_code_shift(code, b, j
 
 int dv_code_mult(int code, int n) { return fk_chan_code_mult(code, n); }
 
-// model slot tables follow the code a frame found in its hardware slot
-void dv_model_set_code(int slot, int code) {
+// model slot tables follow the code a frame found in its hardware slot, and the offset
+// its RECOVER register held
+void dv_model_set_code(int slot, int code, int recover) {
   std::vector<int> shift(FK_MB_CAP * FK_NB_CAP, 0);
   std::vector<int> mult(FK_N_CAP, 1);
   fk_chan_code_tables(code, shift.data(), mult.data());
   fk_model_set_code(slot, fk_chan_code_nb(code), fk_chan_code_mb(code), shift.data(),
                     mult.data());
+  fk_model_set_recover(slot, recover);
 }
 
 // kind: 0 all-zero noiseless, 1 random codeword noiseless, 2 random codeword
@@ -222,12 +227,12 @@ int dv_frame_saturated(int code, int pattern, int seed) {
 }
 
 // runs the model on the frame's channel values; returns the model handle
-int dv_frame_decode(int id, int slot, int imax, int tau) {
+int dv_frame_decode(int id, int slot, int imax, int tau, int recover) {
   Frame *frame = find_frame(id);
   if (frame == nullptr) {
     return -1;
   }
-  dv_model_set_code(slot, frame->code);
+  dv_model_set_code(slot, frame->code, recover);
   frame->handle = fk_model_decode(slot, imax, tau, frame->chan.data());
   return frame->handle;
 }
@@ -410,7 +415,7 @@ int dv_frame_corner(int code, int pattern, int seed) {
 // for two of beta_1 to beta_L with equal m1, bit 1 for m1 of beta_L equal to that of the
 // next symbol, bit 2 for a two-deviation candidate with p_k = p_l, bit 3 for an m1 among
 // the L smallest reached by two lanes.
-int dv_model_corner(int handle, int k, int nb) {
+int dv_model_corner(int handle, int k, int nb, int recover) {
   int q = variant_q;
   int l = field.l;
   fk_msg_t msg;
@@ -424,7 +429,7 @@ int dv_model_corner(int handle, int k, int nb) {
   for (int j = 0; j < nb; j++) {
     int addr;
     fk_model_llr(handle, k, j, &addr, &zref[j], llr);
-    fk_c2v_core(&field, &msg, j, r);
+    fk_c2v_core(&field, &msg, j, recover, r);
     int qprime[FK_Q_CAP];
     for (int a = 0; a < q; a++) {
       qprime[a] = llr[a] - r[a];

@@ -39,7 +39,8 @@ package fk_tb_pkg;
   import "DPI-C" function int dv_model_corner(
     int handle,
     int k,
-    int nb
+    int nb,
+    int recover
   );
   import "DPI-C" function int dv_model_scan(
     int handle,
@@ -61,7 +62,8 @@ package fk_tb_pkg;
     int id,
     int slot,
     int imax,
-    int tau
+    int tau,
+    int recover
   );
   import "DPI-C" function int dv_frame_symbol_errors(
     int id,
@@ -121,7 +123,8 @@ package fk_tb_pkg;
     CODE_N = 4,
     CODE_K = 5,
     CODE_BEATS = 6,
-    CODE_DEC_BEATS = 7
+    CODE_DEC_BEATS = 7,
+    CODE_RECOVER = 8
   } code_param_e;
 
   // channel of a generated frame
@@ -159,6 +162,7 @@ package fk_tb_pkg;
     int dec_beats;
     int imax;
     int tau;
+    int recover;
     longint t_first;
     longint t_last;
     longint slot_free;

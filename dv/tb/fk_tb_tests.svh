@@ -359,12 +359,14 @@ task automatic test_apb();
   small_code = load_code("small");
   full_code = load_code("full");
   m = dv_code_param(small_code, CODE_MB) * int'(Z);
+  expect_register("RECOVER[0] at reset", slot_addr(0, 'h8), 0);
+  expect_register("RECOVER[1] at reset", slot_addr(1, 'h8), 0);
   configure_slot(0, small_code);
 
   // unmapped addresses
   expect_unmapped('h24);
   expect_unmapped('h1ffc);
-  expect_unmapped(slot_addr(0, 'h8));
+  expect_unmapped(slot_addr(0, 'hc));
   expect_unmapped(slot_addr(1, 'h3fc));
   expect_unmapped(shift_addr(0, 0, int'(NB_MAX)));
   expect_unmapped(shift_addr(1, 3, 31));
@@ -387,6 +389,7 @@ task automatic test_apb();
   expect_refused("strobe", ADDR_ERROR, 3, 4'h0);
   expect_refused("strobe", slot_addr(1, 'h4), code_geom(small_code), 4'hd);
   expect_refused("strobe", slot_addr(1, 0), 1, 4'hb);
+  expect_refused("strobe", slot_addr(1, 'h8), 1, 4'h7);
 
   // reserved bits and ranges
   expect_refused("IMAX 0", ADDR_IMAX, 0, 4'hf);
@@ -401,6 +404,13 @@ task automatic test_apb();
   expect_refused("GEOM Mb low", slot_addr(1, 'h4), 4 | ((int'(MB_MIN) - 1) << 8), 4'hf);
   expect_refused("GEOM Mb 5", slot_addr(1, 'h4), 4 | (5 << 8), 4'hf);
   expect_refused("GEOM reserved", slot_addr(1, 'h4), 'h1000 | code_geom(small_code), 4'hf);
+  expect_refused("RECOVER bit 3", slot_addr(1, 'h8), 'h8 | 2, 4'hf);
+  expect_refused("RECOVER bit 31", slot_addr(1, 'h8), 'h8000_0000 | 2, 4'hf);
+  expect_register("RECOVER[1] after refused writes", slot_addr(1, 'h8), 0);
+  reg_write(slot_addr(1, 'h8), 7);
+  expect_register("RECOVER[1] written", slot_addr(1, 'h8), 7);
+  reg_write(slot_addr(1, 'h8), 0);
+  expect_register("RECOVER[1] cleared", slot_addr(1, 'h8), 0);
   reg_write(shift_addr(1, 0, 0), 1);
   reg_write(mult_addr(1, 0), 1);
   expect_refused("SHIFT Z", shift_addr(1, 0, 0), int'(Z), 4'hf);
@@ -413,6 +423,8 @@ task automatic test_apb();
 
   // table writes and VALID while VALID
   expect_refused("GEOM while VALID", slot_addr(0, 'h4), code_geom(full_code), 4'hf);
+  expect_refused("RECOVER while VALID", slot_addr(0, 'h8), (dv_code_param(small_code,
+                 CODE_RECOVER) + 1) % 8, 4'hf);
   expect_refused("SHIFT while VALID", shift_addr(0, 1, 1), (dv_code_shift(small_code, 1, 1
                  ) + 1) % int'(Z), 4'hf);
   expect_refused("MULT while VALID", mult_addr(0, 5), (dv_code_mult(small_code, 5
@@ -443,6 +455,8 @@ task automatic test_apb();
   reg_write(slot_addr(0, 0), 0);
   expect_register("CTRL while busy", slot_addr(0, 0), 'h100);
   expect_refused("GEOM while busy", slot_addr(0, 'h4), code_geom(full_code), 4'hf);
+  expect_refused("RECOVER while busy", slot_addr(0, 'h8), (dv_code_param(small_code,
+                 CODE_RECOVER) + 1) % 8, 4'hf);
   expect_refused("SHIFT while busy", shift_addr(0, 0, 0), (dv_code_shift(small_code, 0, 0
                  ) + 1) % int'(Z), 4'hf);
   expect_refused("MULT while busy", mult_addr(0, 0), (dv_code_mult(small_code, 0
@@ -459,6 +473,16 @@ task automatic test_apb();
   configure_slot(0, full_code);
   send_batch(full_code, 0, KIND_AWGN, (Q == 32) ? 4000 : 1250, 2);
   wait_idle();
+
+  // an offset other than the table's, taken by both the decoder and the model
+  reg_write(slot_addr(0, 0), 0);
+  reg_write(slot_addr(0, 'h8), (dv_code_param(full_code, CODE_RECOVER) + 3) % 8);
+  expect_register("RECOVER[0] rewritten", slot_addr(0, 'h8),
+                  (dv_code_param(full_code, CODE_RECOVER) + 3) % 8);
+  reg_write(slot_addr(0, 0), 1);
+  send_batch(full_code, 0, KIND_AWGN, (Q == 32) ? 4250 : 1500, 2);
+  wait_idle();
+  check_registers();
 
   // IMAX and TAU written so that the access meets a held tlast beat
   configure_slot(1, small_code);
@@ -757,7 +781,7 @@ task automatic search_frames(input int code, input bit want_dr4);
       if (found_conv_seed >= 0 && found_reset_seed >= 0 && (!want_dr4 || found_dr4_seed >= 0))
         break;
       id = dv_frame_new(code, KIND_AWGN, ebn0[e], s);
-      handle = dv_frame_decode(id, 0, 15, m);
+      handle = dv_frame_decode(id, 0, 15, m, dv_code_param(code, CODE_RECOVER));
       decodes++;
       layers = dv_model_scan(handle, nb, int'(Z), mb);
       best = 0;
@@ -1281,6 +1305,7 @@ task automatic test_apbquiet();
   end
   for (int n = 0; n < nb * int'(Z); n++) quiet_mult[0][n] = dv_code_mult(small_code, n);
   reg_write(slot_addr(1, 'h4), 5 | (int'(MB_MIN) << 8));
+  reg_write(slot_addr(1, 'h8), 6);
   write_limits(5, int'(Z) + 3);
 
   // nonzero counters and both ERROR flags
@@ -1340,6 +1365,12 @@ task automatic test_apbquiet();
   quiet_refused("GEOM[1] Nb high", slot_addr(1, 'h4), (int'(NB_MAX) + 1) | (int'(MB_MAX) << 8),
                 4'hf);
   quiet_refused("GEOM[1] reserved", slot_addr(1, 'h4), other | 'h800, 4'hf);
+  quiet_read("RECOVER[0]", slot_addr(0, 'h8), dv_code_param(small_code, CODE_RECOVER), 5);
+  quiet_read("RECOVER[1]", slot_addr(1, 'h8), 6, 1);
+  quiet_refused("RECOVER[0] while VALID", slot_addr(0, 'h8),
+                (dv_code_param(small_code, CODE_RECOVER) + 1) % 8, 4'hf);
+  quiet_refused("RECOVER[1] strobe low", slot_addr(1, 'h8), 1, 4'he);
+  quiet_refused("RECOVER[1] reserved", slot_addr(1, 'h8), 'h10 | 1, 4'hf);
   for (int slot = 0; slot < 2; slot++) begin
     for (int b = 0; b < 4; b++) begin
       for (int j = 0; j < 32; j++) begin
@@ -1401,7 +1432,7 @@ function automatic int decode_syndrome(int code, int ebn0, int frame_seed, int i
   int dec[N_CAP];
   int syndrome;
   id = dv_frame_new(code, KIND_AWGN, ebn0, frame_seed);
-  handle = dv_frame_decode(id, 0, imax, tau);
+  handle = dv_frame_decode(id, 0, imax, tau, dv_code_param(code, CODE_RECOVER));
   dv_model_result(handle, dec, term, iters, converged);
   syndrome = dv_frame_syndrome(id, dec);
   dv_frame_free(id);
@@ -1438,7 +1469,7 @@ task automatic search_tau_frames(input int code, input int imax);
     if (found == TAU_CASES) break;
     foreach (ebn0[e]) begin
       id = dv_frame_new(code, KIND_AWGN, ebn0[e], s);
-      handle = dv_frame_decode(id, 0, imax, m);
+      handle = dv_frame_decode(id, 0, imax, m, dv_code_param(code, CODE_RECOVER));
       probes++;
       layers = dv_model_scan(handle, nb, int'(Z), mb);
       dv_model_result(handle, dec, term, iters, converged);
@@ -1517,7 +1548,7 @@ function automatic void rule_expectation(int code, int ebn0, int frame_seed, int
   int stop;
   m = dv_code_param(code, CODE_MB) * int'(Z);
   twin_id = dv_frame_new(code, KIND_AWGN, ebn0, frame_seed);
-  handle = dv_frame_decode(twin_id, 0, imax, tau);
+  handle = dv_frame_decode(twin_id, 0, imax, tau, dv_code_param(code, CODE_RECOVER));
   layers = dv_model_scan(handle, dv_code_param(code, CODE_NB), int'(Z), dv_code_param(
                          code, CODE_MB));
   dv_model_result(handle, dec, model_term, model_iters, model_converged);
