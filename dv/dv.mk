@@ -100,7 +100,8 @@ tb-codes:
 	  --recover-offset 1 -o $(TB_CASES)/gf64/stall.json
 	$(PYTHON) model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/last.shift --seed 3 \
 	  -o $(TB_CASES)/gf64/last.json
-	$(PYTHON) model/mkcode.py --q 64 --cols 9 --rows 4 --seed 4 -o $(TB_CASES)/gf64/mid.json
+	$(PYTHON) model/mkcode.py --q 64 --cols 9 --rows 4 --seed 4 --recover-offset 1 \
+	  -o $(TB_CASES)/gf64/mid.json
 	$(PYTHON) model/mkcode.py --q 64 --cols 9 --rows 3 --seed 5 -o $(TB_CASES)/gf64/mid2.json
 
 # coverage of both builds from the data of their last test runs, which must be newer
