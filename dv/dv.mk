@@ -97,7 +97,7 @@ tb-codes:
 	  -o $(TB_CASES)/gf64/full.json
 	$(PYTHON) model/mkcode.py --q 64 --cols 4 --rows 2 --seed 2 -o $(TB_CASES)/gf64/small.json
 	$(PYTHON) model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/stall.shift --seed 1 \
-	  --recover-offset 1 -o $(TB_CASES)/gf64/stall.json
+	  -o $(TB_CASES)/gf64/stall.json
 	$(PYTHON) model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/last.shift --seed 3 \
 	  -o $(TB_CASES)/gf64/last.json
 	$(PYTHON) model/mkcode.py --q 64 --cols 9 --rows 4 --seed 4 --recover-offset 1 \
