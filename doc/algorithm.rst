@@ -164,33 +164,128 @@ expanded by the same rule. For lane j and normal-domain symbol a:
 * R_j(a) = 0 where a = z*_j;
 * R_j(a) = E_i where a = e_i + z*_j and j is pa_i or pb_i;
 * R_j(a) = I_i where a = e_i + z*_j and j is neither;
-* for every other a, R_j(a) is the value that entry L gives lane j: E_L where
-  j is pa_L or pb_L, and I_L otherwise.
+* for every other a, R_j(a) = V_j, the value of the symbols outside S_L.
 
 The symbols e_i are nonzero and distinct, so exactly one case applies. In the
 delta domain of lane j's V2C message, the same rule reads: zero at theta, I or
-E at e_i + theta, and entry L's value elsewhere, which is the same selection
-for every lane.
+E at e_i + theta, and V_j elsewhere, which is the same selection for every
+lane.
 
-The modified trellis min-max decoder paper leaves this case open apart from a
-constant K, which it sets to E_L. The per-lane value of entry L is used instead,
-because one value for every lane (E_L or I_L) decoded worse in the error-rate
-runs, and I_L alone left an error floor on gf64. A constant added to the
-per-lane value also decoded worse (see Fixed-point choices), so none is added.
+V_j depends on the recovery offset c of the frame's code slot (register
+RECOVER, 0 to 7):
 
-A further rule was derived from the exact min-max value of the symbols
-outside S_L, computed from the same scaled inputs and logged against I_L and
-E_L on every layer after the first iteration of 500 frames, at 4.25 dB (gf32)
-and 1.25 dB (gf64). The logging was a temporary build of the model and is not
+* c = 0: V_j is the value that entry L gives lane j, E_L where j is pa_L or
+  pb_L, and I_L otherwise.
+* c from 1 to 7: V_j = min(63, I_L + c), lowered to E_L where j is pa_L or
+  pb_L and E_L is smaller.
+
+The offset belongs to the code and is written with its tables. The code tables
+carry it as ``recover_offset``, and a table without the key has c = 0.
+
+.. list-table:: Recovery offset of each code
+   :header-rows: 1
+
+   * - Code table
+     - q
+     - Nb x Mb
+     - c
+   * - ``codes/r087.json``
+     - 32
+     - 30 x 4
+     - 2
+   * - ``codes/r090.json``
+     - 32
+     - 30 x 3
+     - 3
+   * - ``codes/small32.json``
+     - 32
+     - 4 x 3
+     - 0
+   * - ``codes/r075.json``
+     - 64
+     - 16 x 4
+     - 1
+   * - ``codes/r087q64.json``
+     - 64
+     - 16 x 2
+     - 0
+   * - ``codes/small64.json``
+     - 64
+     - 4 x 2
+     - 0
+   * - ``dv/tests/cases/gf32/full.json``
+     - 32
+     - 30 x 4
+     - 2
+   * - ``dv/tests/cases/gf32/stall.json``
+     - 32
+     - 30 x 4
+     - 2
+   * - ``dv/tests/cases/gf32/mid.json``
+     - 32
+     - 17 x 3
+     - 0
+   * - ``dv/tests/cases/gf32/mid2.json``
+     - 32
+     - 11 x 4
+     - 0
+   * - ``dv/tests/cases/gf32/small.json``
+     - 32
+     - 4 x 3
+     - 0
+   * - ``dv/tests/cases/gf32/last.json``
+     - 32
+     - 4 x 3
+     - 0
+   * - ``dv/tests/cases/hazard32.json``
+     - 32
+     - 4 x 3
+     - 0
+   * - ``dv/tests/cases/gf64/full.json``
+     - 64
+     - 16 x 4
+     - 1
+   * - ``dv/tests/cases/gf64/stall.json``
+     - 64
+     - 16 x 4
+     - 0
+   * - ``dv/tests/cases/gf64/m2/full.json``
+     - 64
+     - 16 x 2
+     - 0
+   * - ``dv/tests/cases/gf64/mid.json``
+     - 64
+     - 9 x 4
+     - 1
+   * - ``dv/tests/cases/gf64/mid2.json``
+     - 64
+     - 9 x 3
+     - 0
+   * - ``dv/tests/cases/gf64/small.json``
+     - 64
+     - 4 x 2
+     - 0
+   * - ``dv/tests/cases/gf64/last.json``
+     - 64
+     - 4 x 2
+     - 0
+
+The modified trellis min-max decoder paper leaves the value outside S_L open
+apart from a constant K, which it sets to E_L. One value for every lane (E_L
+or I_L) decoded worse than entry L's per-lane value in the error-rate runs,
+and I_L alone left an error floor on gf64. A constant added to the per-lane
+value also decoded worse (see Fixed-point choices).
+
+The offset rule comes from the exact min-max value of the symbols outside
+S_L, computed from the same scaled inputs and logged against I_L and E_L on
+every layer after the first iteration of 500 frames, at 4.25 dB (gf32) and
+1.25 dB (gf64). The logging was a temporary build of the model and is not
 kept. Outside S_L the exact value exceeds I_L by 2.0 (gf32) and 0.5 (gf64) on
 average at lanes other than pa_L and pb_L, and E_L exceeds it by 5.9 and 2.2 at
-those lanes. The rule min(63, I_L + c), lowered to E_L at lanes pa_L and pb_L
-where E_L is smaller, with c = 2 (gf32) and 1 (gf64), crossed FER 1e-2 earlier
-on the full codes (see Sources of the error-rate loss), but decoded far worse
-on codes of four column blocks. With ``dv/tests/cases/gf64/small.json`` at
-2.0 dB (200 frames, Imax = 15, tau = M, seed 3) the fixed-point FER was 0.535
-against 0.065 with the rule above, and with ``dv/tests/cases/gf32/small.json``
-at 3.5 dB 0.60 against 0.245. It is therefore not used.
+those lanes. On the larger codes of four block rows the rule crosses FER 1e-2
+earlier than entry L's value, but on codes of two block rows and of four
+column blocks it decodes far worse, so the best offset depends on the code
+(section Recovery offset per code).
 
 LLR update and hard decision
 ----------------------------
@@ -199,8 +294,8 @@ For every lane j, with R_new,j the recovery of the new message:
 
     L_new,j(a) = min(127, Q'_j(a) + R_new,j(a))
 
-Q'_j is at most 63 and R_new,j at most 47, so a write-back is at most 110 and
-the clamp never acts. The channel clamp at 127 does not change any
+Q'_j is at most 63 and R_new,j at most 47 + c, so a write-back is at most
+110 + c, never above 117, and the clamp never acts. The channel clamp at 127 does not change any
 V2C value either, because Q' saturates at 63 first.
 
 L_new,j is written back as the a posteriori LLR of n_j. The hard decision of
@@ -267,24 +362,24 @@ decodes the same frames, with codes ``codes/r087.json`` (gf32) and
      - defaults, floating-point column
    * - 2
      - Floating point, compressed to L entries and recovered as in row 4
-     - ``FER_FLOAT_CN=short``, floating-point column
+     - ``FER_FLOAT_CN=short FER_RECOVER=0``, floating-point column
    * - 3
      - Fixed point, exact messages over every symbol
      - ``FER_FIXED_CN=exact``, fixed-point column
    * - 4
-     - Fixed point as specified, with entry L's per-lane value outside S_L
-     - defaults, fixed-point column
+     - Fixed point with entry L's per-lane value outside S_L (c = 0)
+     - ``FER_RECOVER=0``, fixed-point column
    * - 5
      - Row 1 stopped by the valid-layer counter with tau = M
      - ``FER_FIXED_CN=none FER_FLOAT_TAU=124`` (gf32)
    * - 6
-     - Fixed point with the offset rule of section C2V recovery, which is not
-       kept
-     - none, the rule is not in the tree
+     - Fixed point with the offset rule of section C2V recovery, c = 2 (gf32)
+       and c = 1 (gf64)
+     - ``FER_RECOVER=2`` (gf32), ``FER_RECOVER=1`` (gf64)
 
-Rows 2 and 4 use the recovery of section C2V recovery. Row 6 ran a build of
-the model with the offset rule that the same section describes and does not
-use. Rows 1 to 4 used ``--ebn0 4.0,4.25,4.5``
+Rows 2 and 4 use entry L's per-lane value outside S_L. Row 6 ran a build of
+the model with the offset rule before it took an offset per code, which
+decodes as ``FER_RECOVER`` does now. Rows 1 to 4 used ``--ebn0 4.0,4.25,4.5``
 (gf32) and ``--ebn0 1.0,1.25,1.5`` (gf64), row 5 ``--ebn0 4.25`` and row 6
 ``--ebn0 4.25,4.5`` with ``--float 0``. The frames of a point depend on its place in the list, so
 rows 5 and 6 decode other frames than rows 1 to 4 at the same Eb/N0.
@@ -329,8 +424,7 @@ to the floating-point decoder (row 5 against row 1), the fixed-point
 arithmetic 0.04 more (row 3 against row 5) and the compression 1.6 (row 4
 against row 3). The offset
 rule removed 0.9 of those 1.6 iterations and 0.06 dB of the 0.23 dB that the
-compression lost (row 6 against row 4), but it is not used, because it decoded
-far worse on codes of four column blocks.
+compression lost (row 6 against row 4).
 
 .. list-table:: gf64, frames a point as given
    :header-rows: 1
@@ -362,8 +456,8 @@ far worse on codes of four column blocks.
 
 On gf64 both parts lose. The fixed-point choices without compression (row 3)
 cross FER 1e-2 about 0.15 dB after floating point, and the compression with
-the recovery in use 0.20 dB more (row 4 against row 3). The offset rule left
-0.14 dB (row 6 against row 3). Rows 1 and 4 come from a ``make fer`` run
+entry L's per-lane value 0.20 dB more (row 4 against row 3). The offset rule
+left 0.14 dB (row 6 against row 3). Rows 1 and 4 come from a ``make fer`` run
 whose per-point figures were not kept,
 and rows 2 and 3 rest on 1,000 frames a point, so the gf64 split is coarser
 than the gf32 one. Row 5 was not run for gf64.
@@ -417,8 +511,7 @@ of the value outside S_L ran with entry L's per-lane value there.
        0.1275 and 0.0425, c = 1 gives 0.0465 and 0.0005, c = 2 gives 0.846
        and 0.0655, and c = 0 with min(E_L, I_L + 1) at pa_L and pb_L gives
        0.0365 and 0.0025.
-     - Not used: c = 2 (gf32) and c = 1 (gf64) decoded far worse on codes
-       of four column blocks (section C2V recovery)
+     - The rule with an offset per code (section Recovery offset per code)
    * - E of the entries at pa_i and pb_i capped at I_L + 2 (I_L + 3 with
        c = 1), with E never below I_i
      - gf32, scale 3, c = 0: 0.308 and 0.0625. c = 1: 0.0925 and 0.017.
@@ -458,27 +551,230 @@ node keeps the minimum over 29 lanes. The gf32 input scale matters for the same 
 the minimum selects need a fine step, and above a scale of 4 the clamp at 31
 costs more than the finer step gains.
 
-.. list-table:: Error rate of the recovery in use (``make fer``, Imax = 8, tau = M, 20,000 frames a point)
+Recovery offset per code
+------------------------
+
+The offset of each code was chosen from a sweep of the fixed-point decoder
+alone, with c = 0 to 4 on gf32 and 0 to 3 on gf64, at two points near FER
+1e-2 for each code, Imax = 8, tau = M and seed 1. Every value of c decodes the
+same frames of a code at a point. Each run was
+``make fer FER_CODE=CODE EBN0=P1,P2 FRAMES=F FER_RECOVER=c FER_FLOAT=0``. A
+code keeps c = 0 unless another offset lost clearly fewer frames over both
+points, by more than twice the square root of the sum of the two counts, and
+no more frames at the higher point. It then takes the offset that lost the
+fewest frames. The second condition keeps c = 0 on
+``dv/tests/cases/gf32/mid.json``, ``dv/tests/cases/gf32/mid2.json`` and
+``dv/tests/cases/gf64/stall.json``, whose FER falls more slowly with the
+offset. Offsets that a table marks as not run were left out for time, after
+the lower ones had already lost. The test cases' codes ``gf32/full.json`` and
+``gf64/m2/full.json`` are the same codes as ``codes/r087.json`` and
+``codes/r087q64.json`` and take their offsets.
+
+.. list-table:: Recovery offset sweep, gf32, fixed-point FER at the two points
    :header-rows: 1
 
-   * - Run
+   * - Code table
+     - Points, frames a point
+     - c = 0
+     - c = 1
+     - c = 2
+     - c = 3
+     - c = 4
+     - Chosen
+   * - ``codes/r087.json``
+     - 4.25 and 4.5 dB, 2,000
+     - 0.0735, 0.0015
+     - 0.0335, 0.002
+     - 0.0175, 0.001
+     - 0.021, 0.0005
+     - 0.0465, 0.0025
+     - 2
+   * - ``dv/tests/cases/gf32/stall.json``
+     - 4.25 and 4.5 dB, 2,000
+     - 0.079, 0.0035
+     - 0.035, 0.0025
+     - 0.022, 0.0015
+     - 0.025, 0.001
+     - 0.0505, 0.0015
+     - 2
+   * - ``codes/r090.json``
+     - 4.25 and 4.5 dB, 2,000
+     - 0.231, 0.0155
+     - 0.164, 0.0115
+     - 0.102, 0.0065
+     - 0.0825, 0.004
+     - 0.085, 0.0025
+     - 3
+   * - ``dv/tests/cases/gf32/mid.json``
+     - 3.75 and 4.0 dB, 3,000
+     - 0.0817, 0.0033
+     - 0.0707, 0.0177
+     - 0.0357, 0.01
+     - not run
+     - not run
+     - 0
+   * - ``dv/tests/cases/gf32/mid2.json``
+     - 3.5 and 3.75 dB, 3,000
+     - 0.103, 0.009
+     - 0.061, 0.026
+     - 0.0277, 0.01
+     - not run
+     - not run
+     - 0
+   * - ``codes/small32.json``
+     - 4.0 and 4.5 dB, 4,000
+     - 0.116, 0.0067
+     - 0.645, 0.483
+     - 0.401, 0.318
+     - not run
+     - not run
+     - 0
+   * - ``dv/tests/cases/gf32/small.json``
+     - 4.0 and 4.5 dB, 4,000
+     - 0.106, 0.0103
+     - 0.651, 0.488
+     - 0.405, 0.319
+     - not run
+     - not run
+     - 0
+   * - ``dv/tests/cases/gf32/last.json``
+     - 3.5 and 4.0 dB, 4,000
+     - 0.0675, 0.006
+     - 0.610, 0.460
+     - 0.379, 0.309
+     - not run
+     - not run
+     - 0
+   * - ``dv/tests/cases/hazard32.json``
+     - 6.0 and 7.0 dB, 4,000
+     - 0.0382, 0.011
+     - 0.227, 0.082
+     - 0.143, 0.051
+     - not run
+     - not run
+     - 0
+
+.. list-table:: Recovery offset sweep, gf64, fixed-point FER at the two points
+   :header-rows: 1
+
+   * - Code table
+     - Points, frames a point
+     - c = 0
+     - c = 1
+     - c = 2
+     - c = 3
+     - Chosen
+   * - ``codes/r075.json``
+     - 1.25 and 1.5 dB, 2,000
+     - 0.141, 0.004
+     - 0.0465, 0.0005
+     - 0.846, 0.0655
+     - 1.000, 0.958
+     - 1
+   * - ``dv/tests/cases/gf64/full.json``
+     - 1.25 and 1.5 dB, 2,000
+     - 0.124, 0.001
+     - 0.0325, 0.001
+     - 0.851, 0.0725
+     - 1.000, 0.964
+     - 1
+   * - ``dv/tests/cases/gf64/stall.json``
+     - 1.25 and 1.5 dB, 2,000
+     - 0.145, 0.001
+     - 0.045, 0.002
+     - 0.872, not run
+     - 1.000, not run
+     - 0
+   * - ``codes/r087q64.json``
+     - 2.0 and 2.25 dB, 2,000
+     - 0.016, 0.004
+     - 0.148, 0.0725
+     - 0.0365, 0.019
+     - not run
+     - 0
+   * - ``dv/tests/cases/gf64/mid.json``
+     - 1.25 and 1.5 dB, 2,000
+     - 0.251, 0.008
+     - 0.0935, 0.0025
+     - 0.911, 0.296
+     - not run
+     - 1
+   * - ``dv/tests/cases/gf64/mid2.json``
+     - 1.0 and 1.25 dB, 3,000
+     - 0.0767, 0.002
+     - 0.0367, 0.0413
+     - 0.0873, 0.005
+     - not run
+     - 0
+   * - ``codes/small64.json``
+     - 2.0 and 2.5 dB, 4,000
+     - 0.153, 0.0283
+     - 0.504, 0.257
+     - 0.192, 0.063
+     - not run
+     - 0
+   * - ``dv/tests/cases/gf64/small.json``
+     - 2.0 and 2.5 dB, 4,000
+     - 0.104, 0.0192
+     - 0.567, 0.290
+     - 0.185, 0.0755
+     - not run
+     - 0
+   * - ``dv/tests/cases/gf64/last.json``
+     - 1.5 and 2.0 dB, 4,000
+     - 0.271, 0.0338
+     - 0.821, 0.548
+     - 0.354, 0.160
+     - not run
+     - 0
+
+The best offset depends on the code. Most codes of four block rows gain from
+an offset: c = 2 on the gf32 codes of 30 x 4 blocks and c = 1 on the gf64
+codes of 16 x 4 and 9 x 4 blocks, where c = 2 already fails on gf64. The gf32 code of 30 x 3 blocks takes c = 3. The codes of two
+block rows, the gf64 code of 9 x 3 blocks and the codes of four column blocks
+keep c = 0, because every offset lost more frames on them (on
+``codes/r087q64.json`` about ten times as many at 2.0 dB with c = 1, and on
+``dv/tests/cases/gf64/mid2.json`` an error floor at 1.25 dB). No code of the
+test cases decodes worse than with c = 0 at the points swept.
+
+.. list-table:: Error rate with the offsets of the code tables (Imax = 8, tau = M, 20,000 frames a point)
+   :header-rows: 1
+
+   * - Build, code, offset
      - FER 1e-2, fixed point
      - FER 1e-2, floating point
      - Gap
      - Required gap
-   * - ``make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000``
-     - 4.39 dB
+   * - gf32, ``codes/r087.json``, c = 2
+     - 4.32 dB (``make fer VARIANT=gf32 EBN0=4.25,4.5 FRAMES=20000
+       FER_FLOAT=0``: 0.02295 and 0.00105)
+     - 4.14 dB
+     - 0.18 dB
+     - 0.2 dB
+   * - gf64, ``codes/r075.json``, c = 1
+     - 1.37 dB (``make fer VARIANT=gf64 EBN0=1.25,1.5 FRAMES=20000
+       FER_FLOAT=0``: 0.04645 and 0.00165)
+     - 1.08 dB
+     - 0.29 dB
+     - 0.2 dB
+   * - gf32, ``codes/r087.json``, c = 0
+     - 4.39 dB (``make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000
+       FER_RECOVER=0``)
      - 4.14 dB
      - 0.25 dB
      - 0.2 dB
-   * - ``make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000``
-     - 1.43 dB
+   * - gf64, ``codes/r075.json``, c = 0
+     - 1.43 dB (``make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000
+       FER_RECOVER=0``)
      - 1.08 dB
      - 0.35 dB
      - 0.2 dB
 
 The crossings are interpolated on the logarithm of the FER between points.
-Neither build meets the 0.2 dB target. The offset rule reached 4.32 dB on
-gf32 (``fer --code codes/r087.json --ebn0 4.25,4.5 --frames 20000 --float 0``,
-a gap of 0.18 dB) and 1.37 dB on gf64 (10,000 frames a point, 0.29 dB), but
-is not used, for the reason given in section C2V recovery.
+The floating-point crossings come from the runs of the last two rows, which
+were made before the offset existed and decode as ``FER_RECOVER=0`` does now.
+The floating-point decoder does not use the offset, and it was not run again
+with the runs of the first two rows for want of time. Those runs decode other
+frames at the same Eb/N0, because a point's frames depend on its place in the
+list. With the offsets of its code tables gf32 meets the
+0.2 dB target and gf64 misses it by 0.09 dB.

@@ -255,6 +255,14 @@ Each code slot s (0 or 1) occupies 8 KiB from base B = 0x2000 + s x 0x2000.
      - RW
      - Nb max, Mb max
      - Nb in bits 4:0 (4 to Nb max), Mb in bits 10:8 (Mb min to 4).
+   * - B + 0x008
+     - RECOVER
+     - RW
+     - 0
+     - OFFSET in bits 2:0, the code's recovery offset c (0 to 7) of the
+       symbols outside the compressed set. 0 is entry L's per-lane value.
+       The value for each code is given with its table (decoding-algorithm
+       chapter, section C2V recovery).
    * - B + 0x400 + 4 (32b + j)
      - SHIFT[b][j]
      - RW
@@ -282,8 +290,8 @@ follow these rules:
   already started keep the slot's tables and complete normally.
 * A CTRL write of 1 sets VALID. It is accepted only while the slot is neither
   VALID nor busy.
-* GEOM, SHIFT and MULT writes are accepted only while the slot is neither VALID
-  nor busy.
+* GEOM, RECOVER, SHIFT and MULT writes are accepted only while the slot is
+  neither VALID nor busy.
 
 Where requests meet
 -------------------
@@ -348,7 +356,7 @@ wait states, and a transfer can complete in the third cycle after that one at
 the earliest.
 
 Reset drops every frame in the block, clears VALID and BUSY of both slots,
-restores GEOM, IMAX, TAU, ERROR and the counters to their reset values and
+restores GEOM, RECOVER, IMAX, TAU, ERROR and the counters to their reset values and
 restarts the sequence number at 0. SHIFT and MULT keep their contents. An input frame whose beats
 were cut by reset must be sent again from its first beat.
 

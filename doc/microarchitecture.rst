@@ -44,8 +44,9 @@ Units
      - Old C2V recovery, subtraction, 1-MF, normalization, N2D, 0.75 scale.
    * - C2V recovery
      - ``fk_c2v_recover``
-     - The recovery rule of the decoding-algorithm chapter, shared by the lanes
-       and the update so both sides use the same arithmetic.
+     - The recovery rule of the decoding-algorithm chapter, with the code
+       slot's RECOVER offset, shared by the lanes and the update so both sides
+       use the same arithmetic.
    * - Check node
      - ``fk_cn_unit``
      - theta, two-stage 2-MF, L-MF, compressor, z*.
@@ -118,6 +119,15 @@ S0 never stalls. Signal names end in the stage in which they are valid.
 Variable-node lane
 ------------------
 
+The recovery offset of the old message is RECOVER of the slot named by the S1
+descriptor's ``code_slot``, and the update takes it from the S8 descriptor in
+the same way. Both read the slot register itself and no copy travels with the
+descriptor. RECOVER can be written only while its slot is neither VALID nor
+busy, so it holds still from a frame's first beat to its status beat, and
+every layer of the frame sees the value the frame started with. A nonzero
+offset puts an adder, a saturation and a compare with E_L ahead of the
+per-symbol select in S1 and S8.
+
 The lane carries Q(a) as L(a) + (MSG_MAX - R_old(a)), which is never negative
 and orders the symbols as Q does. The old message term MSG_MAX - R_old is
 registered at the end of S1, together with the lane's own copy of the
@@ -177,6 +187,11 @@ which each is valid:
      - ``code_slot_t [1:0]``
      - seq, all
      - Code slot tables, read by every unit for its own frame.
+   * - ``seq_all_recover``
+     - ``recover_t [1:0]``
+     - seq, VN lanes and LLR update
+     - RECOVER of both code slots, selected by the descriptor's
+       ``code_slot`` in S1 and S8.
    * - ``ingest_seq_start``
      - ``frame_start_t``
      - ingest, seq
@@ -383,8 +398,8 @@ Memories
      - flops, 2 x 6,048 bits
    * - Code slots
      - 2 x ``code_slot_t``, read by several units at once
-     - flops, 2 x 5,259 bits
-     - flops, 2 x 6,441 bits
+     - flops, 2 x 5,262 bits
+     - flops, 2 x 6,444 bits
 
 Within a frame the CN store reads row m in S0 and writes it in S7 of the same
 layer one iteration later, at least M - 7 cycles apart. The two ports can meet
