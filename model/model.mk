@@ -24,6 +24,8 @@ FER_THREADS ?= 0
 FER_FIXED_CN ?= short
 FER_FLOAT_CN ?= exact
 FER_FLOAT_TAU ?= 0
+FER_RECOVER ?= table
+FER_FLOAT ?= 1
 FER_CODE_gf32 := codes/r087.json
 FER_CODE_gf64 := codes/r075.json
 FER_CODE ?= $(FER_CODE_$(VARIANT))
@@ -58,7 +60,8 @@ fer: $(MODEL_FER)
 	@test -f "$(FER_CODE)" || { echo "fer: no code table for VARIANT=$(VARIANT)"; exit 1; }
 	$(MODEL_FER) --code $(FER_CODE) --ebn0 "$(strip $(EBN0))" --frames $(FRAMES) \
 		--imax $(FER_IMAX) --tau $(FER_TAU) --seed $(FER_SEED) --threads $(FER_THREADS) \
-		--fixed-cn $(FER_FIXED_CN) --float-cn $(FER_FLOAT_CN) --float-tau $(FER_FLOAT_TAU)
+		--fixed-cn $(FER_FIXED_CN) --float-cn $(FER_FLOAT_CN) --float-tau $(FER_FLOAT_TAU) \
+		--recover $(FER_RECOVER) --float $(FER_FLOAT)
 
 $(MODEL_DUMP): $(MODEL_DIR)/model_dump.c $(MODEL_LIB) $(MODEL_HDR)
 	$(MODEL_CC) $(MODEL_CFLAGS) $< $(MODEL_LIB) -lm -o $@
@@ -70,16 +73,16 @@ model-test: $(MODEL_TEST) $(MODEL_DUMP)
 codes: $(CODE_TABLES)
 
 codes/r087.json: $(MODEL_DIR)/mkcode.py
-	$(MKCODE) --q 32 --cols 30 --rows 4 --seed 1 -o $@
+	$(MKCODE) --q 32 --cols 30 --rows 4 --seed 1 --recover-offset 2 -o $@
 
 codes/r090.json: $(MODEL_DIR)/mkcode.py
-	$(MKCODE) --q 32 --cols 30 --rows 3 --seed 2 -o $@
+	$(MKCODE) --q 32 --cols 30 --rows 3 --seed 2 --recover-offset 3 -o $@
 
 codes/small32.json: $(MODEL_DIR)/mkcode.py
 	$(MKCODE) --q 32 --cols 4 --rows 3 --seed 3 -o $@
 
 codes/r075.json: $(MODEL_DIR)/mkcode.py
-	$(MKCODE) --q 64 --cols 16 --rows 4 --seed 4 -o $@
+	$(MKCODE) --q 64 --cols 16 --rows 4 --seed 4 --recover-offset 1 -o $@
 
 codes/r087q64.json: $(MODEL_DIR)/mkcode.py
 	$(MKCODE) --q 64 --cols 16 --rows 2 --seed 5 -o $@
