@@ -7,7 +7,8 @@ module fk_chain_tb;
   // slot tables of the decoder model, from the decoder testbench's DPI source
   import "DPI-C" function void dv_model_set_code(
     int slot,
-    int code
+    int code,
+    int recover
   );
 
   // stream, demodulator model and decoder model
@@ -367,6 +368,7 @@ module fk_chain_tb;
     mb   = dv_code_param(code, CODE_MB);
     reg_write(1'b1, base, 0);
     reg_write(1'b1, base + 'h4, nb | (mb << 8));
+    reg_write(1'b1, base + 'h8, dv_code_param(code, CODE_RECOVER));
     for (int b = 0; b < mb; b++) begin
       for (int j = 0; j < nb; j++) begin
         reg_write(1'b1, base + 'h400 + 4 * (32 * b + j), dv_code_shift(code, b, j));
@@ -376,7 +378,7 @@ module fk_chain_tb;
       reg_write(1'b1, base + 'h1000 + 4 * n, dv_code_mult(code, n));
     end
     reg_write(1'b1, base, 1);
-    dv_model_set_code(slot, code);
+    dv_model_set_code(slot, code, dv_code_param(code, CODE_RECOVER));
   endtask
 
   // sample source
