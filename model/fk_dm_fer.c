@@ -15,6 +15,7 @@ typedef struct {
   int code;
   fk_field_t field;
   fk_code_t tables;
+  int recover;
   int n;
   int imax;
   int tau;
@@ -168,7 +169,8 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     int wrong = 0;
     if (!run->acquire) {
       fk_chan_awgn_real(run->code, x, ebn0, mix(key ^ 0x5555), ideal, NULL);
-      fk_decode_core(&run->field, &run->tables, run->imax, run->tau, ideal, NULL, dec, &status);
+      fk_decode_opt(&run->field, &run->tables, run->recover, run->imax, run->tau, NULL, ideal, NULL,
+                    dec, &status);
       for (int i = 0; i < n; i++) wrong += dec[i] != x[i];
       t->ideal_errors += wrong != 0;
     }
@@ -289,7 +291,8 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
       t->marker_early += marker_bad && marker_offset < 0;
       t->marker_late += marker_bad && marker_offset > 0;
       if (!run->acquire) {
-        fk_decode_core(&run->field, &run->tables, run->imax, run->tau, chan, NULL, dec, &status);
+        fk_decode_opt(&run->field, &run->tables, run->recover, run->imax, run->tau, NULL, chan, NULL,
+                      dec, &status);
         wrong = 0;
         for (int i = 0; i < n; i++) wrong += dec[i] != x[i];
         t->chain_errors += wrong != 0;
@@ -505,6 +508,7 @@ int main(int argc, char **argv) {
   }
   run.n = fk_chan_code_n(run.code);
   run.tau = run.tables.mb * run.field.z;
+  run.recover = fk_chan_code_recover(run.code);
   run.cfg.burst_syms = run.n;
 
   printf("# code %s: N %d, rate %.4f, imax %d, R %d, K_det %d, P %d, K_a %d, threshold %d,"

@@ -392,7 +392,8 @@ static void test_chain(const char *code_path) {
         for (int a = 0; a < 64; a++) clamped += a != x[j] && result.metric[j][a] == 63;
       }
       fk_status_t status;
-      fk_decode_core(&field, &tables, 8, tables.mb * field.z, chan, NULL, dec, &status);
+      fk_decode_opt(&field, &tables, fk_chan_code_recover(code), 8, tables.mb * field.z, NULL, chan,
+                    NULL, dec, &status);
       wrong = 0;
       for (int j = 0; j < n; j++) wrong += dec[j] != x[j];
     }
