@@ -204,7 +204,7 @@ carry it as ``recover_offset``, and a table without the key has c = 0.
    * - ``codes/r075.json``
      - 64
      - 16 x 4
-     - 1
+     - 0
    * - ``codes/r087q64.json``
      - 64
      - 16 x 2
@@ -244,7 +244,7 @@ carry it as ``recover_offset``, and a table without the key has c = 0.
    * - ``dv/tests/cases/gf64/full.json``
      - 64
      - 16 x 4
-     - 1
+     - 0
    * - ``dv/tests/cases/gf64/stall.json``
      - 64
      - 16 x 4
@@ -256,7 +256,7 @@ carry it as ``recover_offset``, and a table without the key has c = 0.
    * - ``dv/tests/cases/gf64/mid.json``
      - 64
      - 9 x 4
-     - 1
+     - 0
    * - ``dv/tests/cases/gf64/mid2.json``
      - 64
      - 9 x 3
@@ -670,14 +670,14 @@ the lower ones had already lost. The test cases' codes ``gf32/full.json`` and
      - 0.0465, 0.0005
      - 0.846, 0.0655
      - 1.000, 0.958
-     - 1
+     0
    * - ``dv/tests/cases/gf64/full.json``
      - 1.25 and 1.5 dB, 2,000
      - 0.124, 0.001
      - 0.0325, 0.001
      - 0.851, 0.0725
      - 1.000, 0.964
-     - 1
+     0
    * - ``dv/tests/cases/gf64/stall.json``
      - 1.25 and 1.5 dB, 2,000
      - 0.145, 0.001
@@ -698,7 +698,7 @@ the lower ones had already lost. The test cases' codes ``gf32/full.json`` and
      - 0.0935, 0.0025
      - 0.911, 0.296
      - not run
-     - 1
+     - 0
    * - ``dv/tests/cases/gf64/mid2.json``
      - 1.0 and 1.25 dB, 3,000
      - 0.0767, 0.002
@@ -730,7 +730,17 @@ the lower ones had already lost. The test cases' codes ``gf32/full.json`` and
 
 The best offset depends on the code. Most codes of four block rows gain from
 an offset: c = 2 on the gf32 codes of 30 x 4 blocks and c = 1 on the gf64
-codes of 16 x 4 and 9 x 4 blocks, where c = 2 already fails on gf64. The gf32 code of 30 x 3 blocks takes c = 3. The codes of two
+codes of 16 x 4 and 9 x 4 blocks, where c = 2 already fails on gf64. The gf32
+code of 30 x 3 blocks takes c = 3.
+
+The gf64 tables keep c = 0 all the same. With c = 1 a frame that fails can
+run away: on the second burst at 1.4 dB of the demodulator model's self-test
+(``make dm-model-test``) the decoder at c = 1 ends its eight iterations with
+every one of the 1,008 decisions wrong, where c = 0 converges in five
+iterations and c = 2 leaves every decision right. The a posteriori values of
+such a frame carry no information, and gf64 misses the error-rate target with
+either value (0.29 dB at c = 1, 0.35 dB at c = 0). The gf32 tables take the
+offsets chosen above. The codes of two
 block rows, the gf64 code of 9 x 3 blocks and the codes of four column blocks
 keep c = 0, because every offset lost more frames on them (on
 ``codes/r087q64.json`` about ten times as many at 2.0 dB with c = 1, and on
@@ -751,7 +761,7 @@ test cases decodes worse than with c = 0 at the points swept.
      - 4.14 dB
      - 0.18 dB
      - 0.2 dB
-   * - gf64, ``codes/r075.json``, c = 1
+   * - gf64, ``codes/r075.json``, c = 1 (not used by its table)
      - 1.37 dB (``make fer VARIANT=gf64 EBN0=1.25,1.5 FRAMES=20000
        FER_FLOAT=0``: 0.04645 and 0.00165)
      - 1.08 dB
@@ -777,4 +787,5 @@ The floating-point decoder does not use the offset, and it was not run again
 with the runs of the first two rows for want of time. Those runs decode other
 frames at the same Eb/N0, because a point's frames depend on its place in the
 list. With the offsets of its code tables gf32 meets the
-0.2 dB target and gf64 misses it by 0.09 dB.
+0.2 dB target. gf64, whose tables keep c = 0, misses it by 0.15 dB, and by
+0.09 dB at c = 1.
