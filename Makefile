@@ -168,4 +168,4 @@ $(BUILD)/reduced/%/rtl.f: rtl/fk_%.f $(BUILD)/reduced/%/fk_cfg_pkg.sv
 	grep -qx 'rtl/cfg/fk_cfg_$*_pkg.sv' $<
 	sed 's#^rtl/cfg/fk_cfg_$*_pkg.sv$$#$(BUILD)/reduced/$*/fk_cfg_pkg.sv#' $< >$@
 
-test: test-cn test-top model-test
+test: test-cn test-top test-seeds model-test

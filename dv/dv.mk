@@ -42,7 +42,7 @@ TB_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall -Wno-
   -Idv/tb -CFLAGS "-I$(abspath model)" -LDFLAGS "$(abspath $(TB_MODEL_LIB)) -lm" \
   --MAKEFLAGS "OPT_FAST=$(TB_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O2" $(TB_COVERAGE_FLAGS)
 
-.PHONY: test test-top rtlfer tb-build tb-codes
+.PHONY: test test-top test-seeds rtlfer tb-build tb-codes
 
 test: test-top
 
@@ -57,6 +57,21 @@ test-top: $(TB_BIN)
 	elif [ -n "$(TB_DR4_WANTED)" ]; then \
 	  echo "syndrome: dr4 wrote no decision file"; status=1; \
 	fi; \
+	exit $$status
+
+# The short tests again on a few more seeds, each with its own random start state. They
+# write to a folder of their own, so the coverage data of the main run stays as it is.
+TB_EXTRA_SEEDS ?= 3 6 23
+TB_SEED_TESTS ?= smoke reset resetwait
+
+test-seeds: $(TB_BIN)
+	status=0; \
+	for seed in $(TB_EXTRA_SEEDS); do \
+	  echo "seed $$seed"; \
+	  bash dv/tb/run_tests.sh $(TB_BIN) $(TB_LIST) $(TB_DIR)/seeds/$$seed \
+	    "+verilator+seed+$$seed +verilator+rand+reset+2 +SEED=$$seed +CODES=$(TB_CODES) +OUTDIR=$(TB_DIR)/seeds/$$seed" \
+	    $(TB_JOBS) $(TB_SEED_TESTS) || status=1; \
+	done; \
 	exit $$status
 
 # One run per Eb/N0, decisions against the codeword sent. EBN0 and FRAMES from the
