@@ -177,7 +177,8 @@ RECOVER, 0 to 7):
 * c = 0: V_j is the value that entry L gives lane j, E_L where j is pa_L or
   pb_L, and I_L otherwise.
 * c from 1 to 7: V_j = min(63, I_L + c), lowered to E_L where j is pa_L or
-  pb_L and E_L is smaller.
+  pb_L and E_L is smaller. I_L is a scaled V2C value and so at most 47, so
+  the bound at 63 never acts.
 
 The offset belongs to the code and is written with its tables. The code tables
 carry it as ``recover_offset``, and a table without the key has c = 0.
@@ -729,9 +730,18 @@ the lower ones had already lost. The test cases' codes ``gf32/full.json`` and
      - 0
 
 The best offset depends on the code. Most codes of four block rows gain from
-an offset: c = 2 on the gf32 codes of 30 x 4 blocks and c = 1 on the gf64
-codes of 16 x 4 and 9 x 4 blocks, where c = 2 already fails on gf64. The gf32
-code of 30 x 3 blocks takes c = 3.
+an offset: c = 2 on the gf32 codes of 30 x 4 blocks, and c = 1 on
+``codes/r075.json`` and the gf64 test codes ``full.json`` and ``mid.json``
+(16 x 4 and 9 x 4 blocks), where c = 2 already fails. On
+``dv/tests/cases/gf64/stall.json`` (16 x 4) c = 1 gains at 1.25 dB but loses
+one more frame at 1.5 dB, so the rule keeps c = 0 there. The gf32 code of
+30 x 3 blocks takes c = 3. The codes of two block rows and of four column
+blocks keep c = 0, because every offset lost more frames on them (on
+``codes/r087q64.json`` about ten times as many at 2.0 dB with c = 1). On
+``dv/tests/cases/gf64/mid2.json`` c = 1 lost about as many frames as c = 0
+over both points (234 against 236), with an error floor at 1.25 dB, so the
+rule keeps c = 0. No code of the test cases decodes worse than with c = 0 at
+the points swept.
 
 The gf64 tables keep c = 0 all the same. With c = 1 a frame that fails can
 run away: on the second burst at 1.4 dB of the demodulator model's self-test
@@ -740,12 +750,7 @@ every one of the 1,008 decisions wrong, where c = 0 converges in five
 iterations and c = 2 leaves every decision right. The a posteriori values of
 such a frame carry no information, and gf64 misses the error-rate target with
 either value (0.29 dB at c = 1, 0.35 dB at c = 0). The gf32 tables take the
-offsets chosen above. The codes of two
-block rows, the gf64 code of 9 x 3 blocks and the codes of four column blocks
-keep c = 0, because every offset lost more frames on them (on
-``codes/r087q64.json`` about ten times as many at 2.0 dB with c = 1, and on
-``dv/tests/cases/gf64/mid2.json`` an error floor at 1.25 dB). No code of the
-test cases decodes worse than with c = 0 at the points swept.
+offsets chosen above.
 
 .. list-table:: Error rate with the offsets of the code tables (Imax = 8, tau = M, 20,000 frames a point)
    :header-rows: 1
@@ -783,7 +788,8 @@ test cases decodes worse than with c = 0 at the points swept.
 The crossings are interpolated on the logarithm of the FER between points.
 The floating-point crossings come from the runs of the last two rows, which
 were made before the offset existed and decode as ``FER_RECOVER=0`` does now.
-The floating-point decoder does not use the offset, and it was not run again
+The exact floating-point decoder, the default, does not use the offset, and it
+was not run again
 with the runs of the first two rows for want of time. Those runs decode other
 frames at the same Eb/N0, because a point's frames depend on its place in the
 list. With the offsets of its code tables gf32 meets the

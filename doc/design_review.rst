@@ -527,3 +527,98 @@ rows below are the faults that this found.
        with ``make test-demod-sweep``), ``make test-chain``, test
        ``powerup``, and ``smoke``, ``reset`` and ``resetwait`` on both
        decoder builds on seeds 1 to 20.
+
+Recovery offset per code slot
+-----------------------------
+
+The value of the symbols outside S_L became min(63, I_L + c), lowered to E_L
+at lanes pa_L and pb_L, for a code slot whose RECOVER register holds c of 1
+to 7, and entry L's per-lane value for c = 0. The change was worked through
+against the decoding-algorithm, interface and microarchitecture chapters, the
+RTL, the model, the testbench and the code tables, with ``make model-test``,
+a lint of the gf32 build and eleven rows of the sweep run again with
+``make fer``. No RTL testbench was run in that review. It found no fault in
+the recovery's arithmetic, in the choice of the slot in S1 and S8, or in the
+register's guard: a RECOVER write to a busy slot is refused up to the cycle
+after the frame's status beat, by which time every live layer of the frame
+has passed S8, so a layer's S1 and S8 see the same value. The rows below are
+what it found, and the last row what the demodulator model's self-test found
+after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 29
+     - The chain testbench imported the decoder testbench's model call with
+       its old two arguments, so it no longer compiled, and it never wrote
+       RECOVER.
+     - Serious
+     - The chain testbench writes RECOVER from the code table and passes the
+       same value to the model.
+     - ``make test-chain``, in CI.
+   * - 30
+     - The demodulator's model programs decoded with offset 0 whatever the
+       code table held.
+     - Minor
+     - ``make dmfer`` and ``make dm-model-test`` decode with the table's
+       offset.
+     - ``make dm-model-test``. The chain figures of the demodulator
+       algorithm chapter were made at offset 0, which ``codes/r075.json``
+       holds.
+   * - 31
+     - The README still called the offset rule unused, and its error-rate
+       rows named ``make fer`` runs that now decode with the tables' offsets.
+     - Minor
+     - The rows name ``FER_RECOVER=0`` where they give the rule without the
+       offset, and the features and known issues give the offsets.
+     - Read.
+   * - 32
+     - The chapter gave c = 1 for every gf64 code of 16 x 4 blocks, though
+       ``dv/tests/cases/gf64/stall.json`` keeps 0, and said every offset lost
+       more frames on ``dv/tests/cases/gf64/mid2.json``, where c = 1 lost 234
+       frames against 236.
+     - Minor
+     - Both sentences give the sweep as it ran.
+     - Read.
+   * - 33
+     - The chapter said the floating-point decoder does not use the offset,
+       but its compressed variant (``FER_FLOAT_CN=short``) does.
+     - Minor
+     - The sentence names the exact decoder.
+     - Read.
+   * - 34
+     - The add, the bound and the compare with E_L sit ahead of the
+       per-symbol select in S1 and in S8, on paths that were near the clock,
+       and were not synthesized.
+     - Minor
+     - Synthesis of both builds on the changed RTL.
+     - ``make synth``: gf32 keeps the 1 ns margin with +1.008 ns against
+       the clock after repair. The gf64 figure is in the README.
+   * - 35
+     - I_L is at most 47, so the bound at 63 never acts, and its arm can
+       never be covered.
+     - Minor
+     - The chapter says so, and the coverage exclusions list the arm with
+       that reason.
+     - ``make coverage``.
+   * - 36
+     - The verification chapter's ``apb`` and ``apbquiet`` rows did not
+       name the RECOVER checks, and the register header's lint did not
+       expand the new macros.
+     - Minor
+     - Both are updated.
+     - ``make lint``.
+   * - 37
+     - With c = 1, the offset the sweep chose for ``codes/r075.json``, the
+       second burst at 1.4 dB of the demodulator model's self-test ends its
+       eight iterations with all 1,008 decisions wrong, where c = 0
+       converges in five iterations.
+     - Serious
+     - The gf64 tables keep c = 0, and gf64's error-rate miss is listed.
+     - ``make dm-model-test``, 36 passed.

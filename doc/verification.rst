@@ -60,10 +60,14 @@ also compared with the model's on every good frame.
    * - ``apb``
      - Unmapped and read-only addresses, strobes, reserved bits, ranges,
        table writes while VALID or busy, VALID cleared while busy, and IMAX
-       and TAU written in the cycle a tlast beat is accepted.
+       and TAU written in the cycle a tlast beat is accepted. RECOVER's reset
+       value, reserved bits 3 and 31, a low strobe, refusal while VALID or
+       busy and read-back, and two frames decoded at an offset other than
+       their table's.
    * - ``apbquiet``
-     - Every table entry of both slots written and read back, refused writes
-       that change nothing, and back-to-back transfers.
+     - Every table entry of both slots written and read back, RECOVER of
+       both slots among them, refused writes that change nothing, and
+       back-to-back transfers.
    * - ``reset``
      - Reset in the middle of an input frame, of decoding and of output, with
        an APB write and a first beat in the first cycle after it.
@@ -175,11 +179,17 @@ modulo Z when a frame takes it, as the interface specification says, and the
 test passes on both builds. On gf64 with SEED = 11 no shift that was never
 written read back as Z or more, so the case is reached on gf32 only.
 
-With SEED = 3 or 6, gf32 ``smoke`` fails in the first clock cycle, where
-``m_axis_tvalid`` (SEED = 3 and 6) and ``s_axis_tready`` and ``pready``
-(SEED = 3) are high while ``rst_n`` is low. The same was seen in
-``unwritten`` with SEED = 3, 6 and 7. The lists run with SEED = 11, where it
-is not seen, and no other seed has been tried on the other tests.
+With SEED = 3 or 6, gf32 ``smoke`` used to fail in the first clock cycle,
+with ``m_axis_tvalid`` (and with SEED = 3 ``s_axis_tready`` and ``pready``)
+high while ``rst_n`` was low. The testbench makes ``rst_n`` fall 1 ps in, and
+the reset synchronizer's flops start from the random state. Where its last
+stage started at 0, the internal reset had no falling edge, so the port gate
+and every flop behind it kept their start values until the first clock
+edge. The synchronizer now qualifies its internal reset and its port gate by
+the level of ``rst_n``, and the decoder's ``m_axis_tvalid`` is gated by the
+port gate (design-review row 28). ``smoke``, ``reset`` and ``resetwait`` then
+passed on seeds 1 to 20 on both builds, and ``make test`` runs the three
+again on seeds 3, 6 and 23 (``make test-seeds``).
 
 These behaviours of the interface specification have no top-level test:
 
@@ -278,7 +288,7 @@ the input gaps added, plus 60,000 cycles.
        Every burst must decode.
    * - ``powerup``
      - One burst of the small code at +10 dB from the random start state of
-       seed 8 (``+verilator+seed+8``). A listed known issue (see below).
+       seed 8 (``+verilator+seed+8``), ``rst_n`` low from time zero.
 
 ``make test-chain`` builds the testbench (``build/chain/``), which takes
 several minutes, runs the list two tests at a time with SEED = 11, and then
@@ -290,7 +300,8 @@ Chain test results
 ~~~~~~~~~~~~~~~~~~
 
 The figures below come from ``make test-chain`` with SEED = 11 on a shared
-machine, where the four tests passed and ``powerup`` failed as listed. No
+machine, where the four tests passed and ``powerup`` failed as listed,
+before the reset fix. No
 test had a mismatch on the link or at the decoder's output. Every
 first output beat came in the cycle of the decoder's latency formula, and
 every one of the 3,376 link beats was valid exactly 57 cycles after its last
@@ -347,39 +358,14 @@ the same machine they took up to 247 s of CPU time. The build took 5 to 10
 minutes with two jobs.
 
 The four tests with SEED = 6 (``make test-chain CHAIN_SEED=6``) also passed,
-with a worst latency of 1,443 cycles on the full code in ``op``. With
-SEED = 3 every test fails at the first clock edge, while ``rst_n`` is low,
-on the sequencer checker's assertion ``a_stall_total_expr``
-(``rtl/check/fk_seq_check.sv``). A run of ``reset`` with SEED = 3 and the
-assertions turned off at run time (``+verilator+noassert``) found the ports
-of both blocks closed from time zero through its first 2,000 cycles.
-
-The first 200 cycles of ``strong`` were then run with the start states of
-seeds 1 to 13. Seeds 3, 8, 10 and 13 fail in the first cycle, while ``rst_n``
-is low:
-
-.. list-table:: Start states that fail in reset (``strong``, first 200 cycles)
-   :header-rows: 1
-
-   * - Seed
-     - Seen
-   * - 3
-     - ``a_stall_total_expr`` of the sequencer checker at the first edge
-   * - 8
-     - the decoder's ``m_axis_tvalid`` high at time zero, then
-       ``a_stall_run_expr`` of the sequencer checker at the first edge
-   * - 10
-     - the decoder's ``m_axis_tvalid`` high at time zero, then ``a_chip_order``
-       of the demodulator's correlator checker (``fk_dm_corr_check``) at the
-       first edge
-   * - 13
-     - ``g_tag[1].a_count_tau`` of the termination checker
-       (``fk_term_out_check``) at the first edge
-
-The list runs SEED = 11 for its four tests and keeps seed 8 as the test
-``powerup``, a listed known issue. The cause has not been analysed. The
-decoder testbench's gf32 ``smoke`` fails in the same way with SEED = 3 and 6
-(see Top-level tests).
+with a worst latency of 1,443 cycles on the full code in ``op``. Before the
+reset synchronizer took the level of ``rst_n``, the first 200 cycles of
+``strong`` with the start states of seeds 1 to 13 failed on seeds 3, 8, 10
+and 13 in the first cycle, while ``rst_n`` was low: the decoder's
+``m_axis_tvalid`` was high at time zero (seeds 8 and 10), and checkers of
+the sequencer, the termination unit and the demodulator's correlator fired
+at the first edge on the start state. ``powerup`` keeps the start state of
+seed 8 and passes since that change.
 
 Two longer runs of ``op`` with twelve bursts of the small code each
 (``make test-chain TESTS=op:+SMALL_BURSTS=12+FULL_BURSTS=0`` with

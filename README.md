@@ -77,8 +77,9 @@ Decoder `fk_nbldpc`:
 - Two code slots loaded over APB and selected per frame, with Imax and tau.
 - Compressed CN messages (4L + Nb fields a row), two-stage two-minimum finder,
   recovery of the symbols outside the compressed set from entry L's per-lane
-  value, delta-domain LLR update, and termination after tau consecutive valid
-  layers.
+  value or, with an offset set per code slot (RECOVER), from I_L plus that
+  offset, delta-domain LLR update, and termination after tau consecutive
+  valid layers.
 - Input buffering of the next frame during decoding, frame errors reported in
   order, and backpressure on both streams, with register slices at the output
   stream and the gf32 input.
@@ -99,8 +100,10 @@ Burst demodulator `fk_demod`:
 - APB registers for the burst length, code slot, repetition counts,
   threshold and loop gains, with status and counters.
 - Every unit has a bound checker and a unit testbench, against the C model
-  for all but the control unit, and the top has a smoke run against the model.
-  The chain test with the decoder is not built yet (see the known issues).
+  for all but the control unit. The top-level testbench compares every
+  symbol, detection and beat with the model, and a chain testbench drives the
+  demodulator into the gf64 decoder against both models. Formal proofs cover
+  the output buffer and the burst control.
 
 The decoder's specification is in `doc/`: the interface (`doc/interface.rst`),
 the bit-exact decoding algorithm (`doc/algorithm.rst`), the microarchitecture
@@ -114,15 +117,18 @@ sees the blocks through `sw/fk_nbldpc_regs.h` and `sw/fk_demod_regs.h`.
 
 | Command | What it does |
 | --- | --- |
-| `make test VARIANT=gf32 SEED=11` | CN unit testbench, the top-level testbench with every layer compared with the C reference model over DPI, and the model's self-tests |
-| `make test-demod` | The demodulator model's self-test, its unit testbenches (against the model, but for the control unit) and the top-level smoke run |
+| `make test VARIANT=gf32 SEED=11` | CN unit testbench, the top-level testbench with every layer compared with the C reference model over DPI, the tests `smoke`, `reset` and `resetwait` again on seeds 3, 6 and 23, and the model's self-tests |
+| `make test-demod` | The demodulator model's self-test, its unit testbenches (against the model, but for the control unit) and its top-level tests against the model |
+| `make test-demod-sweep` | The demodulator's top-level tests on seeds 1 to 20, each from its own random start state |
+| `make test-chain` | The demodulator driving the gf64 decoder, with every beat and frame compared with the two models and every converged frame's syndrome checked |
 | `make lint` | Verilator `-Wall` and slang on both decoder builds, with and without the bound checkers, and on the demodulator and its units with theirs, and a compile of the decoder's register header for each build |
 | `make elab` | The synthesis tool's design lint on both decoder builds and the demodulator |
 | `make coverage` | Line, branch and cover-point figures from the data of the `make test` runs of both builds |
-| `make formal` | SymbiYosys proofs of the scoreboard, input frame order and output order and latency, at a small size |
-| `make mutants` | The thirty deliberate faults of `dv/mutants/table.rst`, each against its test |
+| `make formal` | SymbiYosys proofs of the decoder's scoreboard, input frame order and output order and latency, and of the demodulator's output buffer and burst control, at a small size |
+| `make mutants` | The deliberate faults of `dv/mutants/table.rst`, thirty of the decoder and thirty of the demodulator, each against its test |
 | `make sim-event VARIANT=gf32` | The top-level tests `smoke`, `stall` and `errframes` with every bound checker in the event-driven simulator |
-| `make synth` | Synthesis and timing of both decoder builds at 96 MHz, slow corner |
+| `make sim-event-dm` | The demodulator's output and control unit testbenches with their bound checkers in the event-driven simulator |
+| `make synth` | Synthesis and timing of both decoder builds and of the demodulator at 96 MHz, slow corner |
 | `make pnr` | Synthesis and layout of the reduced gf32 top, the gf64 input buffer and the gf64 VN lane and CN unit at the slow and fast corners, the equivalence check of each routed netlist, and `make gls` on both builds |
 | `make gls VARIANT=gf32` | The test `smoke` on the synthesized full netlist in the event-driven simulator, started from X, with the check that the control outputs are known in and after reset |
 | `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000` | The bit-exact C model on BPSK over AWGN beside a floating-point min-max decoder |
@@ -134,8 +140,8 @@ sees the blocks through `sw/fk_nbldpc_regs.h` and `sw/fk_demod_regs.h`.
 `.ci/run` installs what it needs: missing tools from the distribution
 (`python3-venv` where `python3` has no `venv` module) and the Python packages
 into `build/venv`. It then checks the tools (`make check-tools`) and runs
-lint, test (both builds), the demodulator's tests, elab, coverage, formal and
-mutants. The tools behind each step, and their versions, are listed in
+lint, test (both builds), the demodulator's tests and their seed sweep, the
+chain test, elab, coverage, formal and mutants. The tools behind each step, and their versions, are listed in
 `tools/README.rst`. `make synth` and `make pnr` run outside CI.
 
 The full builds are 2.1 M (gf32) and 3.0 M cells (gf64), too large for a
@@ -167,17 +173,22 @@ first output beat is valid, with the sink ready, on the full codes
 | gf64 at 16 x 2 (`make test-top VARIANT=gf64 TB_CODES=dv/tests/cases/gf64/m2 TESTS=full8`, release 1.0) | | 1,047 cycles worst latency, 1,034 cycles a frame, 561 Mb/s | |
 | Top-level tests, every layer compared with the model (`make test`) | 28 of 28 | 28 of 28 | |
 | CN unit testbench against the model (`make test`, `test-cn`) | 8,282 checks | 8,282 checks | |
-| `make rtlfer VARIANT=gf32` and `make rtlfer VARIANT=gf64`, default points, 200 frames each, full codes of the test cases (release 1.0 RTL) | 0 mismatches; FER 1.00, 0.63 and 0.005, 8.00, 7.30 and 3.75 iterations a frame at 3.5, 4.0 and 4.5 dB; worst latency 1,193 | 0 mismatches; FER 0.83, 0 and 0, 7.86, 4.05 and 3.00 iterations a frame at 1.0, 1.5 and 2.0 dB; worst latency 2,115 | |
+| `make rtlfer VARIANT=gf32` and `make rtlfer VARIANT=gf64`, default points, 200 frames each, full codes of the test cases (gf32 with its recovery offset of 2, gf64 on the release 1.0 RTL) | 0 mismatches; FER 0.99, 0.265 and 0, 8.00, 6.29 and 3.38 iterations a frame at 3.5, 4.0 and 4.5 dB; worst latency 1,193 | 0 mismatches; FER 0.83, 0 and 0, 7.86, 4.05 and 3.00 iterations a frame at 1.0, 1.5 and 2.0 dB; worst latency 2,115 | |
 
 The error-rate figures use `codes/r087.json` (gf32, 30 x 4) and
 `codes/r075.json` (gf64, 16 x 4), Imax = 8 and tau = M, with the crossing of
 FER 1e-2 interpolated on the logarithm of the FER between points. The
 decoding-algorithm chapter splits the loss between compression and
-fixed-point arithmetic (section Sources of the error-rate loss).
+fixed-point arithmetic (section Sources of the error-rate loss) and gives the
+sweep that chose each code's recovery offset (section Recovery offset per
+code). The gf32 tables of 30 x 4 blocks take an offset of 2. The gf64 tables
+keep 0, because a failing frame at an offset of 1 can end with every decision
+wrong.
 
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Eb/N0 at FER 1e-2, fixed-point model / floating point, 20,000 frames a point (`make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000`, `make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000`) | 4.39 / 4.14 dB, gap 0.25 dB | 1.43 / 1.08 dB, gap 0.35 dB | gap of 0.2 dB or less |
+| Eb/N0 at FER 1e-2, fixed-point model with the tables' offsets / floating point, 20,000 frames a point (`make fer VARIANT=gf32 EBN0=4.25,4.5 FRAMES=20000 FER_FLOAT=0`, `make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000`; the gf32 floating-point figure from `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000 FER_RECOVER=0`) | 4.32 / 4.14 dB, gap 0.18 dB | 1.43 / 1.08 dB, gap 0.35 dB | gap of 0.2 dB or less |
+| The same with no offset on gf32 (`FER_RECOVER=0`) and with an offset of 1 on gf64 (`make fer VARIANT=gf64 EBN0=1.25,1.5 FRAMES=20000 FER_RECOVER=1 FER_FLOAT=0`) | 4.39 dB, gap 0.25 dB | 1.37 dB, gap 0.29 dB | |
 | Fixed point without compression, 20,000 frames (gf32) and 1,000 frames (gf64) a point (`make fer VARIANT=gf32 EBN0=4.0,4.25,4.5 FRAMES=20000 FER_FIXED_CN=exact`, `make fer VARIANT=gf64 EBN0=1.0,1.25,1.5 FRAMES=1000 FER_FIXED_CN=exact`) | 4.15 dB | 1.23 dB | |
 | Floating point with the compression and recovery, same runs with `FER_FLOAT_CN=short` | 4.38 dB | between 1.25 and 1.5 dB | |
 | Average iterations a frame at 4.25 dB, fixed point / floating point (20,000 frames) | 5.2 / 2.5 | | |
@@ -259,10 +270,28 @@ fixes.
 | --- | --- | --- |
 | Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat | 36 passed, 0 failed | |
 | Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 13 peaks, timing 9,117 strobes, carrier 9,664 chips, correlator 2,296 checks, decision 72,642 checks, output 658 beats with 13 overflows, back end together 1,735 checks, control 810 checks | |
-| Top-level smoke run (`make test-demod`, `test-demod-top`) | two strong bursts of 12 symbols at one sample a clock, every beat equal to the model's, 24 of 24 | |
-| Chain on the model, FER 1e-2 with random offsets, 300 bursts a point (`make dmfer EBN0=1.2:0.2:2.0 FRAMES=300`) | 1.60 dB against 1.40 dB on ideal metrics, a loss of about 0.2 dB | loss of 1.0 dB or less at 20,000 bursts a point |
-| Missed bursts and marker errors at 1.6 dB, 2,000 bursts (`make dmfer EBN0=1.6 FRAMES=2000 DMFER_SEED=3`) | 2 missed (1e-3), 3 marker errors | at most 1e-3 missed |
-| False detections, noise alone at the default threshold (`make dmfer DMFER_ARGS="--noise 100000000"`) | 1 in 3e8 samples, no beat | at most 1 in 1e7 |
+| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 12 of 12 passed | |
+| The same on seeds 1 to 20 (`make test-demod-sweep`) | 238 of 240 passed, 0 failed, 2 listed known issues (`strong_step` on seeds 11 and 15); 106,019 symbols, 1,272 detections and 71,884 beats compared | |
+| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 71,124 such beats, none early | 57 cycles, the specification's |
+| Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback` and `powerup` passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,284 cycles | |
+| Chain on the model, random offsets, 2,000 to 6,000 bursts a point (`make dmfer EBN0=x FRAMES=n DMFER_SEED=s`, the demodulator algorithm chapter's table) | FER 1e-2 at 1.61 dB against 1.43 dB on ideal metrics, a loss of 0.18 dB | loss of 1.0 dB or less at 20,000 bursts a point |
+| Missed bursts at 1.6 dB, 20,000 bursts (`make dmfer EBN0=1.6 FRAMES=20000 DMFER_SEED=31 DMFER_ARGS="--acquire 1"`, and seed 32 with `--corners 1`) | 2.5e-4 at random offsets, 5.5e-4 at the worst offsets | at most 1e-3 |
+| Marker at a wrong repetition, 20,000 bursts, the same runs and 1.4 dB with seed 33 | 8, 22 and 22 bursts | none (design-review row DM1) |
+| False detections, noise alone at the default threshold (`make dmfer DMFER_SEED=2 DMFER_ARGS="--noise 200000000"`) | 1 in 6e8 samples, no beat | at most 1 in 1e7 |
+| Formal proofs of the output buffer and the burst control (`make formal`) | complete proofs by k-induction at one small size | |
+| Mutants (`make mutants`, rows m39 to m68) | 28 of 30 killed by their unit testbenches, 2 waived | at most 2 waived |
+
+| Figure (`make synth`, slow corner, 96 MHz) | fk_demod | Target |
+| --- | --- | --- |
+| Worst setup slack after repair, layout estimate, against the clock | +1.28 ns | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, with the 1 ns margin held back | -1.61 ns (Farrow, `window_s6` to `t1_part_s7`) | |
+| Critical path after repair | the argmax row select (`cycle_q` to `best_im_q`) | |
+| Cells (registers), area, macros | 157 k (18.6 k), 4.13 mm², 20 x 2P 256x32 | |
+| Run time on 3 threads, peak memory | 2 minutes, 0.56 GB | |
+
+The demodulator's synthesis ran on the RTL with the correlator and timing
+unit rebuilt for the clock, before the carrier unit kept its chips through a
+restart and before the reset synchronizer took the level of `rst_n`.
 
 ## Known issues
 
@@ -270,18 +299,17 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
 
 Decoder:
 
-- The fixed-point model misses the error-rate target. With 20,000 frames a
-  point, gf32 crosses FER 1e-2 0.25 dB after the floating-point decoder (4.39
-  against 4.14 dB) and gf64 0.35 dB after it (1.43 against 1.08 dB). On gf32
-  the compression accounts for the whole loss: without it the fixed-point
-  decoder crosses at 4.15 dB. On gf64 the fixed-point arithmetic loses about
-  0.15 dB and the compression about 0.20 dB (1,000 frames a point). A
-  recovery of the symbols outside the compressed set from I_L plus an offset
-  of 2 (gf32) or 1 (gf64) reached 4.32 dB (gap 0.18 dB) and 1.37 dB (gap
-  0.29 dB, 10,000 frames), but decoded far worse on codes of four column
-  blocks (fixed-point FER 0.535 against 0.065 on the gf64 test code `small`
-  at 2.0 dB), so it is not used. An offset chosen by the code's degree has
-  not been tried. The decoding-algorithm chapter gives the runs.
+- gf64 misses the error-rate target: with 20,000 frames a point it crosses
+  FER 1e-2 0.35 dB after the floating-point decoder (1.43 against 1.08 dB).
+  Its best figure is 1.37 dB (gap 0.29 dB) with a recovery offset of 1, but
+  at that offset a failing frame can end with every decision wrong (a burst
+  of the demodulator model's self-test does), so the gf64 tables keep 0. On
+  gf64 the fixed-point arithmetic loses about 0.15 dB and the compression
+  about 0.20 dB (1,000 frames a point). gf32 meets the target with its
+  tables' offset of 2 (4.32 against 4.14 dB); its floating-point figure comes
+  from a run on other frames, made before the offset existed. The offsets
+  were chosen from two points a code at 2,000 to 4,000 frames, and offsets
+  above 2 were not run on the smaller codes.
 - Both builds keep the 1 ns margin after repair, but because the synthesis
   tool trades the slack beyond it for area, `make synth` shows that the
   margin holds and not how much more the logic could give. The APB read of
@@ -320,10 +348,6 @@ Decoder:
 - The gate-level test runs one test (`smoke`) on each full netlist, with the
   port checker alone. Once the first handshake is made, an unknown value on
   a control output is not reported as such.
-- With SEED = 3 or 6, the gf32 test `smoke` fails in the first clock cycle,
-  where `m_axis_tvalid` (and with SEED = 3 `s_axis_tready` and `pready`) is
-  high while `rst_n` is low. The CI runs use SEED = 11, where it is not seen.
-  The cause has not been analysed.
 - The two-cycle scoreboard stall is hit on gf32 only by the test
   `unwritten`, whose never-written shifts come from the random start state,
   so that hit depends on the seed. No code of the gf32 test cases gives such
@@ -356,40 +380,59 @@ Decoder:
 
 Burst demodulator:
 
-- The chain test that drives `fk_demod` into the gf64 decoder is not built.
-  The top-level test is a smoke run of two strong bursts of 12 symbols with
-  the sink always ready. It does not compare the per-symbol correlations,
-  decisions or NCO words, and it covers no latency check, input gaps,
-  backpressure or overflow, noise, bursts back to back, reset in mid-burst
-  or register rules at the top. The units' own testbenches cover parts of
-  these against the model.
-- The model's targets are not established: the chain runs used 300 to 2,000
-  bursts a point, not 20,000. At 1.6 dB, 2 of 2,000 bursts were missed,
-  which is the 1e-3 limit, and 3 had their marker in the wrong place, where
-  design-review row DM1 asks for none. At K_a = 8 the signal-test factor S
-  cannot hold both of its 1e-6 bounds.
-- No synthesis, layout, coverage, formal proof or mutant of the demodulator
-  has been run. The designers name as possibly long at 96 MHz the
-  detector's 24 x 24 square of the level, the timing unit's Farrow product,
-  the decision unit's 36 x 25 product and its 64-to-1 row selects. The
-  synthesis tool's design lint warns that an index in the divider and one
-  in the output unit can pass the end of their arrays (their counters stop
-  short of it).
-- A write that sets CTRL.ENABLE with its access phase in the first three
-  cycles after a burst has ended in IDLE loses that burst's last beat. The
-  restart clears the carrier unit's valid bits while the burst's last chip
-  is still in its pipeline, so the last symbol never reaches the correlator
-  and the decoder's frame stays open, where the interface chapter says that
-  every beat of the burst is emitted. Found by reading the RTL, not run.
+- A marker is found at the wrong repetition in 4e-4 to 1.1e-3 of bursts at
+  1.4 and 1.6 dB (`make dmfer ... DMFER_ARGS="--acquire 1"`, 20,000 bursts),
+  where design-review row DM1 asks for none. At these points one
+  repetition's Re c(0) takes the wrong sign now and then, and with one
+  repetition seen at a time the last preamble repetition and the first
+  marker repetition cannot be told apart. Removing it takes a look-ahead of
+  one repetition or a longer marker, which has not been built.
+- At K_a = 8 the signal test cannot hold both of its 1e-6 bounds: noise
+  passes with 1.8e-7 (computed) but bursts at 1.4 dB fail with about 1.4e-4
+  (2e-4 measured), because A / sigma spreads too widely over 8 repetitions.
+  A first detection that fails the test loses its burst, since the next
+  crossing comes too late for the marker.
+- The chain-loss figure rests on 2,000 to 6,000 bursts a point, not 20,000,
+  because a burst through the whole chain model takes about 0.3 s. The
+  missed-burst and marker counts come from 20,000 bursts in the
+  acquisition-only mode, which stops each burst at its first payload beat.
+- A +10 dB burst 300 samples after one 12 dB stronger can be detected one to
+  2.4 repetitions into its preamble, fail the signal test and be lost, in the
+  model as in the RTL (test `strong_step`, seeds 11 and 15 of the sweep, a
+  listed known issue). The cause has not been analysed. After a strong burst
+  followed by noise the detector can also fire 700 to 1,000 samples later,
+  and the block is then busy for about 2,200 samples until the signal test
+  rejects it; whether a burst arriving then is lost has not been tried.
+- The chain test runs two or three bursts a test and the full code once, so
+  it shows that the RTL matches the models and not a rate. It does not cover
+  the demodulator's overflow and truncation or its register rules (the
+  top-level tests do), and its bursts back to back are 6 to 7 chips apart
+  rather than with no gap at all.
+- The top-level tests do not cover THRESH written while the detector runs,
+  a status register read in the cycle it is loaded, bursts of 1,008 symbols,
+  repetition counts and gains other than the defaults in a burst (but
+  P = 5), or the counters at 2^32. DM4 is checked through symbol spacing and
+  the cycle of each symbol's results, not by each unit's busy cycles.
+- No layout, gate-level run or line and branch coverage of the demodulator
+  has been made. Its synthesis keeps the 1 ns margin, with +0.28 ns beyond
+  it on the argmax row select, and like the decoder builds it gives the
+  synthesis tool's warning on a synchronizer's first stage, whose register
+  has not been named.
+- The formal proofs run at one small size (16 rows, four buffer slots, four
+  chips a symbol, bursts of up to six symbols), with the symbol information
+  and chip strobes from their harnesses. They prove no liveness of the
+  output and no reset after the first cycle. `make formal` takes about
+  5.5 minutes on one core.
+- Mutant rows m49 and m62 are waived: each changes a reset value that, by
+  reading the code, no port shows. No equivalence proof was tried.
 - The demodulator departs from the plan in three places, which its chapters
   state: a burst whose first symbol finds the output buffer full emits
   nothing, the output buffer is one two-port 256 x 32 macro holding 16
   beats, and the detector's history takes 16 of its 20 macros.
-- The top-level smoke run ignores the output handshake before the first
-  clock edge, because with a random start state `m_axis_tvalid` reads high
-  there while `rst_n` is low.
 - The unit testbenches repeat their clock, reset and waveform set-up from
   one unit to the next, they are built by three make includes of the same
   shape (`dv/unit/dm/dm_unit.mk`, `dm_front.mk`, `dm_ctrl.mk`), and the
   chain program `model/fk_dm_fer.c` repeats the option handling and the
-  point loop of the decoder's `model/fer.c`. These are to be shared.
+  point loop of the decoder's `model/fer.c`. These are to be shared. Some
+  unit testbenches may hold a loop error's fields at their last value while
+  its valid is low, as the carrier unit's did before a mutant showed it.
