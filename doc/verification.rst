@@ -300,12 +300,13 @@ Chain test results
 ~~~~~~~~~~~~~~~~~~
 
 The figures below come from ``make test-chain`` with SEED = 11 on a shared
-machine, where the four tests passed and ``powerup`` failed as listed,
-before the reset fix. No
-test had a mismatch on the link or at the decoder's output. Every
-first output beat came in the cycle of the decoder's latency formula, and
-every one of the 3,376 link beats was valid exactly 57 cycles after its last
-sample, each with the output buffer empty.
+machine, on the RTL with the recovery offset and the reset synchronizer's
+level qualification, where all five tests passed. No test had a mismatch on
+the link or at the decoder's output. Every first output beat came in the
+cycle of the decoder's latency formula, and every one of the 3,628 link
+beats was valid exactly 57 cycles after its last sample, each with the
+output buffer empty. The CPU times are those of an earlier run of the four
+first tests.
 
 .. list-table:: Chain tests, SEED = 11 (``make test-chain``)
    :header-rows: 1
@@ -324,7 +325,7 @@ sample, each with the output buffer empty.
      - 0
      - 1,512
      - 1,284
-     - 218,484
+     - 218,488
      - 60 s
    * - ``strong``
      - 2
@@ -332,7 +333,7 @@ sample, each with the output buffer empty.
      - 0
      - 504
      - 143
-     - 92,769
+     - 92,774
      - 28 s
    * - ``reset``
      - 3, one cut by the reset
@@ -340,7 +341,7 @@ sample, each with the output buffer empty.
      - 0
      - 604
      - 143
-     - 124,171
+     - 124,179
      - 34 s
    * - ``backtoback``
      - 3
@@ -348,14 +349,22 @@ sample, each with the output buffer empty.
      - 0
      - 756
      - 143
-     - 117,557
+     - 117,561
      - 31 s
+   * - ``powerup``
+     - 1
+     - 1, 0
+     - 0
+     - 252
+     - 143
+     - 44,547
+     - 
 
 The syndrome script found no converged frame with a nonzero syndrome among
-the ten frames written. The four simulations took 153 s of CPU time and
-about 2.5 minutes of wall time with two tests at a time. Under heavier load on
-the same machine they took up to 247 s of CPU time. The build took 5 to 10
-minutes with two jobs.
+the eleven frames written. In the earlier run the four first simulations took
+153 s of CPU time and about 2.5 minutes of wall time with two tests at a
+time, and up to 247 s of CPU time under heavier load. The build and all five
+tests took 8 minutes with two jobs on a loaded machine.
 
 The four tests with SEED = 6 (``make test-chain CHAIN_SEED=6``) also passed,
 with a worst latency of 1,443 cycles on the full code in ``op``. Before the
