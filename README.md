@@ -200,22 +200,22 @@ decisions satisfy every check.
 
 | Figure (`make synth`, slow corner, 96 MHz) | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.03 ns | +1.02 ns | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.21 ns | -1.48 ns | |
-| Critical path after repair | VN lane S2 (`first_s2` to `zref_s3`) | VN lane S3 (`total_min_s3` to `vn_cn_v2c_s4`) | |
-| Cells (registers), area | 2.10 M (363 k), 34.5 mm² | 3.02 M (560 k), 60.8 mm² | |
-| Run time on 2 threads, peak memory | 12 minutes, 5.1 GB | 16 minutes, 8.0 GB | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.008 ns | +1.007 ns | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.04 ns (VN lane S2, `first_s2` to `total_min_s3`) | -1.64 ns (the same path) | |
+| Critical path after repair | first-touch read of the input slots (`read_slot_s1` to `ingest_vn_llr_s2`) | VN lane S2 (`first_s2` to `zref_s3`) | |
+| Cells (registers), area | 2.12 M (363 k), 34.6 mm² | 3.03 M (560 k), 61.0 mm² | |
+| Run time, peak memory | 7 minutes on 2 threads, 5.4 GB | 7 minutes on 3 threads, 8.5 GB | |
 
-These synthesis runs were made on the RTL of the VN lane and update rebuild,
-before the sequencer's reduction of a shift modulo Z, the shared event counter
-module and the reset synchronizer's qualified port gate, none of which was
-synthesized. The synthesis constraints hold 1 ns of the period back as setup
+These synthesis runs were made on the RTL of this release's tree, with the
+recovery offset per code slot, the sequencer's reduction of a shift modulo Z,
+the shared event counter module and the reset synchronizer's level
+qualification. The synthesis constraints hold 1 ns of the period back as setup
 uncertainty, so that a path that meets there keeps that much for layout. The
 tool spends any slack beyond that margin on area, so both builds end a few
 hundredths of a nanosecond above it. The next paths after repair are as
-close: the VN lane's S2 and S3 on both builds, the read of the old message
-into the gf64 lane's S1, and the first-touch read of the gf32 input slots
-(`read_slot_s1` to `ingest_vn_llr_s2`).
+close: the VN lane's S2 on both builds (+0.05 ns on gf32), and on gf64 the
+APB read of the code slot tables (+0.32 ns). The recovery offset's add and
+compare in S1 and S8 are not among the ten latest paths of either build.
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
@@ -317,12 +317,19 @@ Decoder:
   closest path outside the decoding pipeline, and it moves with changes that
   do not touch it: with the margin held back, gf64 kept +0.18 ns on it, then
   -0.28 ns in a run of an intermediate state of the VN lane rebuild, and
-  +0.08 ns on the rebuilt RTL. The sequencer's reduction of a shift modulo Z,
-  the shared event counter module and the qualified port gate were not
-  synthesized.
-- Before the tool's repair the netlists miss by 2.21 ns (gf32, the VN lane's
-  S2) and 1.48 ns (gf64, the VN lane's S3). These are logic paths, not pure
-  fan-out nets.
+  +0.08 ns on the rebuilt RTL, and +0.32 ns on this release's tree.
+- Before the tool's repair the netlists miss by 2.04 ns (gf32) and 1.64 ns
+  (gf64), both on the VN lane's S2. These are logic paths, not pure fan-out
+  nets.
+- The layouts and the gate-level runs of `make pnr` and `make gls` were not
+  made on this release's tree: the gf32 top and the gf64 VN lane were laid
+  out on the RTL of the VN lane rebuild, the gf64 input buffer and CN unit and
+  both gate-level runs on the release 1.0 RTL. The recovery offset, the reset
+  synchronizer's level qualification and the gated output valid have been
+  synthesized but not laid out.
+- No test has two frames with different nonzero recovery offsets in the
+  pipeline together; the test `switch` interleaves an offset of 2 with 0 on
+  gf32.
 - `s_axis_tready` depends on `s_axis_tlast` in the same cycle, because a tlast
   beat must be refused while its frame cannot start. The ingest's own
   sequence counter still takes the input handshake into its carry chain
