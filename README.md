@@ -440,6 +440,10 @@ Burst demodulator:
   one unit to the next, they are built by three make includes of the same
   shape (`dv/unit/dm/dm_unit.mk`, `dm_front.mk`, `dm_ctrl.mk`), and the
   chain program `model/fk_dm_fer.c` repeats the option handling and the
-  point loop of the decoder's `model/fer.c`. These are to be shared. Some
+  point loop of the decoder's `model/fer.c`. The chain testbench repeats the
+  decoder testbench's register addresses, which would belong in
+  `dv/tb/fk_tb_pkg.sv`, the demodulator's port checker repeats the stream
+  handshake properties of the decoder's, and the hash behind the random
+  streams stands in six model and testbench files. These are to be shared. Some
   unit testbenches may hold a loop error's fields at their last value while
   its valid is low, as the carrier unit's did before a mutant showed it.
