@@ -251,18 +251,18 @@ same settings.
 | --- | --- | --- | --- |
 | Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.3 % | 98.6 % / 98.6 % | 90 % each |
 | Test-plan cover points hit (`make coverage`) | every point | | every point hit or listed |
-| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size | | |
+| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size, with the demodulator's in 6 minutes | | |
 | Mutants (`make mutants`) | 26 of 30 killed, 2 proved equivalent, 2 waived | | at most 2 waived |
-| `.ci/run` on a clean clone, 8 cores, beside a synthesis of the gf64 build and an error-rate run | 28 minutes for all twelve steps | | 30 minutes |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | 28.6 minutes for all thirteen steps, all passed | | 30 minutes |
 
-That `.ci/run` ran on the tree before its last fixes. Nine steps passed. The
-test `dr4` on gf64 and the demodulator model's self-test failed with the
-offset recovery, which was then taken out, and coverage failed for want of
-data from the test `unwritten`, which then failed on gf32 and now passes.
-After the fixes, `make test-top` on both builds, `make test-cn`,
-`make model-test`, `make coverage`, `make test-demod` and `make lint` were
-run again and passed. Formal and the mutants were not run again after the
-fixes.
+The coverage, formal, mutant and CI figures come from one `.ci/run` on a
+clean clone of this release's tree, whose later commits change only the
+README. It ran lint, elab, both decoder builds with their tests (28 of 28 on
+each, the extra seeds and the CN unit), the demodulator's tests and seed
+sweep, the chain test, coverage, formal (ten runs) and the sixty mutants (54
+killed, the decoder's two proved equivalent and two waived, the
+demodulator's two waived), with the longest step the mutants at 20
+minutes.
 
 ### Burst demodulator
 
