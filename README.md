@@ -251,7 +251,7 @@ same settings.
 | --- | --- | --- | --- |
 | Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.3 % | 98.6 % / 98.6 % | 90 % each |
 | Test-plan cover points hit (`make coverage`) | every point | | every point hit or listed |
-| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size, with the demodulator's in 6 minutes | | |
+| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs took 6 minutes | | |
 | Mutants (`make mutants`) | 26 of 30 killed, 2 proved equivalent, 2 waived | | at most 2 waived |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores | 28.6 minutes for all thirteen steps, all passed | | 30 minutes |
 
