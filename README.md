@@ -269,7 +269,7 @@ minutes.
 | Figure | Result | Target |
 | --- | --- | --- |
 | Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat | 36 passed, 0 failed | |
-| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 13 peaks, timing 9,117 strobes, carrier 9,664 chips, correlator 2,296 checks, decision 72,642 checks, output 658 beats with 13 overflows, back end together 1,735 checks, control 810 checks | |
+| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 13 peaks, timing 9,426 strobes, carrier 9,664 chips, correlator 2,296 checks, decision 72,643 checks, output 1,448 checks, back end together 1,735 checks, control 812 checks | |
 | Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 12 of 12 passed | |
 | The same on seeds 1 to 20 (`make test-demod-sweep`) | 238 of 240 passed, 0 failed, 2 listed known issues (`strong_step` on seeds 11 and 15); 106,019 symbols, 1,272 detections and 71,884 beats compared | |
 | Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 71,124 such beats, none early | 57 cycles, the specification's |
