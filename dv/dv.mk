@@ -16,8 +16,10 @@ TB_DEPS := $(TB_SV) dv/tb/fk_tb_tests.svh dv/tb/fk_tb_dpi.cpp $(TB_RTL_LISTS) \
 TB_MODEL_SRC := model/fk_core.c model/fk_model.c model/fk_chan.c
 TB_MODEL_LIB := $(TB_DIR)/libfkmodel.a
 TB_LOGS := $(TB_DIR)/logs
-TB_RUN_ARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED) +CODES=$(TB_CODES) \
-  +OUTDIR=$(TB_LOGS)
+
+# run arguments for a seed and a log folder
+tb_run_args = +verilator+seed+$1 +verilator+rand+reset+2 +SEED=$1 +CODES=$(TB_CODES) +OUTDIR=$2
+TB_RUN_ARGS = $(call tb_run_args,$(SEED),$(TB_LOGS))
 
 # decisions of the dr4 test's converged frames, checked against H after the run
 TB_DR4_FILE := $(TB_LOGS)/dr4_decisions.txt
@@ -69,7 +71,7 @@ test-seeds: $(TB_BIN)
 	for seed in $(TB_EXTRA_SEEDS); do \
 	  echo "seed $$seed"; \
 	  bash dv/tb/run_tests.sh $(TB_BIN) $(TB_LIST) $(TB_DIR)/seeds/$$seed \
-	    "+verilator+seed+$$seed +verilator+rand+reset+2 +SEED=$$seed +CODES=$(TB_CODES) +OUTDIR=$(TB_DIR)/seeds/$$seed" \
+	    "$(call tb_run_args,$$seed,$(TB_DIR)/seeds/$$seed)" \
 	    $(TB_JOBS) $(TB_SEED_TESTS) || status=1; \
 	done; \
 	exit $$status
