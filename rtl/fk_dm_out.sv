@@ -322,11 +322,17 @@ module fk_dm_out
   // output register, loaded when empty or when its beat is taken
   assign output_load = assembly_full_q && (!output_valid_q || accept);
 
+  // tlast and tuser are reset with the valid, so every control output is known
+  // from the first edge in reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       output_valid_q <= 1'b0;
+      output_last_q  <= 1'b0;
+      output_user_q  <= 1'b0;
     end else if (output_load) begin
       output_valid_q <= 1'b1;
+      output_last_q  <= assembly_last_q;
+      output_user_q  <= assembly_user_q;
     end else if (accept) begin
       output_valid_q <= 1'b0;
     end
@@ -335,8 +341,6 @@ module fk_dm_out
   always_ff @(posedge clk) begin
     if (output_load) begin
       output_data_q <= assembly_q;
-      output_last_q <= assembly_last_q;
-      output_user_q <= assembly_user_q;
     end
   end
 
