@@ -115,6 +115,19 @@ module fk_demod_tb;
   logic [0:0] m_axis_tuser;
   logic m_axis_tlast;
 
+`ifdef FK_DEMOD_TB_NETLIST
+  // A flat netlist keeps none of the inner signals that the tests name. The design sits one
+  // level down, beside stand-ins for those signals, held unknown, and an instance of the port
+  // checker for the tests to call. The copy bound into the netlist also runs.
+  if (1) begin : dut
+    dm_state_e ctrl_state;
+    logic rst_sync_n;
+    logic ports_open;
+
+    fk_demod u_netlist (.*);
+    fk_demod_check u_demod_check (.*);
+  end
+`else
   fk_demod dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -137,6 +150,7 @@ module fk_demod_tb;
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tlast (m_axis_tlast)
   );
+`endif
 
   // records compared between the model and the design
   typedef struct {
@@ -631,6 +645,7 @@ module fk_demod_tb;
     end
   endfunction
 
+`ifndef FK_DEMOD_TB_NETLIST
   // design observation points
   function automatic void observe();
     if (dut.timing_nco_valid_s10) begin
@@ -745,6 +760,7 @@ module fk_demod_tb;
       end
     end
   endfunction
+`endif
 
   // APB accesses as they complete, checked against the reference
   function automatic void apb_complete();
@@ -756,16 +772,22 @@ module fk_demod_tb;
     if (!pwrite) begin
       if (!pslverr && word == int'(ADDR_STATUS[APB_ADDR_W-1:2])) begin
         status_reads++;
+`ifndef FK_DEMOD_TB_NETLIST
         status_read_cycle = cycle;
         status_read_state = int'(dut.ctrl_state);
         if (prdata != APB_DATA_W'(dut.ctrl_state)) begin
           fail($sformatf("STATUS reads %0d in a cycle of state %0d", prdata, dut.ctrl_state));
         end
+`endif
       end
       if (!pslverr && word == int'(ADDR_DETECTS[APB_ADDR_W-1:2])) begin
         int earlier;
         earlier = 0;
+`ifdef FK_DEMOD_TB_NETLIST
+        foreach (detect_cycles[i]) if (detect_cycles[i] < cycle) earlier++;
+`else
         foreach (rtl_detect_cycles[i]) if (rtl_detect_cycles[i] < cycle) earlier++;
+`endif
         counter_reads++;
         if (prdata != APB_DATA_W'(earlier)) begin
           fail($sformatf("DETECTS reads %0d after %0d detections", prdata, earlier));
@@ -775,7 +797,13 @@ module fk_demod_tb;
     end
     begin
       bit want_error;
+`ifdef FK_DEMOD_TB_NETLIST
+      // a burst that the model still runs after ENABLE was cleared stands in for a state out
+      // of IDLE, which can differ from the design's by a few cycles at the end of the burst
+      want_error = refused(word, pwdata, pstrb, model_active ? STATE_PAYLOAD : STATE_IDLE);
+`else
       want_error = refused(word, pwdata, pstrb, int'(dut.ctrl_state));
+`endif
       if (pslverr != want_error) begin
         fail($sformatf("write of %h to %h: PSLVERR %0d, expected %0d", pwdata, paddr, pslverr,
                        want_error));
@@ -811,10 +839,12 @@ module fk_demod_tb;
     end else begin
       bit taken;
       taken = m_axis_tvalid && m_axis_tready;
+`ifndef FK_DEMOD_TB_NETLIST
       observe();
       if (status_read_cycle == cycle - 1 && int'(dut.ctrl_state) != status_read_state) begin
         status_change_reads++;
       end
+`endif
       if (s_axis_tvalid && s_axis_tready && drive_index == watch_index) watch_cycle = cycle;
 
       if (s_axis_tvalid && s_axis_tready && model_active) begin
@@ -855,11 +885,66 @@ module fk_demod_tb;
       end
 
       if (psel && penable && pready) apb_complete();
+`ifdef FK_DEMOD_TB_NETLIST
+      // symbols and bursts have no design side here; the ports must stay known
+      model_symbols.delete();
+      model_bursts.delete();
+      if ($isunknown({s_axis_tready, m_axis_tvalid, pready})) begin
+        fail($sformatf("handshake output unknown: s_axis_tready %b m_axis_tvalid %b pready %b",
+                       s_axis_tready, m_axis_tvalid, pready));
+      end
+      if (taken && $isunknown({m_axis_tdata, m_axis_tuser, m_axis_tlast})) begin
+        fail("a beat taken with unknown bits");
+      end
+      if (psel && penable && pready && $isunknown({prdata, pslverr})) begin
+        fail($sformatf("an access ends with unknown bits: prdata %h pslverr %b", prdata, pslverr));
+      end
+`else
       compare_symbols();
       compare_bursts();
+`endif
     end
     cycle <= cycle + 1;
   end
+
+`ifdef FK_DEMOD_TB_NETLIST
+  // control outputs known on every edge from the first in reset to the first handshake
+  int known_in_reset = 0;
+  int known_after_release = 0;
+
+  initial begin
+    string name;
+    bit handshake;
+    if ($value$plusargs("TEST=%s", name) &&
+        name inside {"back_to_back", "requests", "enable_at_end"}) begin
+      $fatal(1, "fk_demod_tb: test %s reads inner signals of the design, which a netlist lacks",
+             name);
+    end
+    $display("NETLIST compared with the model: output beats (tdata, tuser, tlast), PSLVERR of every write, register reads, and DETECTS against the model's detections; port checker on (handshakes, closed ports, beat latency). Not compared: symbols, bursts, NCO words, and STATUS against the control state, which the netlist does not keep by name");
+    handshake = 1'b0;
+    while (!handshake) begin
+      @(posedge clk);
+      if ($isunknown({s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr}))
+      begin
+        fail($sformatf(
+             "control output unknown %s: s_axis_tready %b m_axis_tvalid %b m_axis_tlast %b m_axis_tuser %b pready %b pslverr %b",
+             rst_n ? "after release" : "in reset", s_axis_tready, m_axis_tvalid, m_axis_tlast,
+             m_axis_tuser, pready, pslverr));
+      end else if (!rst_n) begin
+        known_in_reset++;
+      end else begin
+        known_after_release++;
+      end
+      handshake = (s_axis_tvalid && s_axis_tready) || (m_axis_tvalid && m_axis_tready) ||
+          (psel && penable && pready);
+    end
+    if (known_in_reset == 0 || known_after_release == 0) begin
+      fail("control outputs not seen known both in reset and after release");
+    end
+    $display("RESULT %s control_known_in_reset=%0d control_known_after_release=%0d", test_name,
+             known_in_reset, known_after_release);
+  end
+`endif
 
   `include "fk_demod_tests.svh"
 
