@@ -135,3 +135,63 @@ sim-event-dm:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status
+
+# gate-level run of one demodulator test on its synthesized netlist, from X
+GLS_DM_TEST ?= random
+GLS_DM_SEED ?= 7
+GLS_DM_DIR = $(BUILD)/gls/demod
+GLS_DM_NETLIST = $(BUILD)/synth/demod/fk_demod.v
+GLS_DM_SOURCES = rtl/fk_dm_pkg.sv $(GLS_DM_NETLIST) rtl/check/fk_demod_check.sv \
+  -v $(GLS_CELLS)/sg13g2_udp.v -v $(GLS_CELLS)/sg13g2_stdcell.v \
+  -v $(GLS_SRAMS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v -y $(GLS_SRAMS) +libext+.v \
+  dv/tb/fk_demod_tb.sv dv/tb/fk_demod_dpi.c
+GLS_DM_FLAGS = --timescale 1ns/1ps --top fk_demod_tb --build-threads 1 -nospecify +define+FUNCTIONAL \
+  +define+FK_DEMOD_TB_NETLIST -Idv/tb -Imodel
+GLS_DM_RUN_FLAGS = --seed $(GLS_DM_SEED) --threads 1 --status $(GLS_DM_DIR)/status.txt --status-ended
+GLS_DM_PERIOD_PS = 10000
+
+.PHONY: gls-dm
+
+# The netlist keeps the port names, so the port checker binds to it as to the RTL.
+gls-dm: $(BUILD)/synth/demod/summary.txt
+	@test -n "$(PDK_ROOT)" || { echo "FAIL gls-dm: PDK_ROOT is not set"; exit 1; }
+	@env time -f '' true 2>/dev/null || { echo "FAIL gls-dm: GNU time is not on PATH"; exit 1; }
+	@mkdir -p $(GLS_DM_DIR)
+	@rm -f $(GLS_DM_DIR)/status.txt $(GLS_DM_DIR)/elab.time $(GLS_DM_DIR)/sim.time
+	@log=$(GLS_DM_DIR)/$(GLS_DM_TEST).log; status=0; \
+	env time -f '%e %M' -o $(GLS_DM_DIR)/elab.time poppy elab $(GLS_DM_FLAGS) $(GLS_DM_SOURCES) \
+	  > $(GLS_DM_DIR)/elab.log 2>&1 || { echo "FAIL gls-dm: elaboration (log $(GLS_DM_DIR)/elab.log)"; exit 1; }; \
+	env time -f '%e %M' -o $(GLS_DM_DIR)/sim.time poppy sim $(GLS_DM_FLAGS) $(GLS_DM_RUN_FLAGS) \
+	  $(GLS_DM_SOURCES) +TEST=$(GLS_DM_TEST) > $$log 2>&1; \
+	rc=$$?; \
+	read elab_s elab_kb < $(GLS_DM_DIR)/elab.time; \
+	read sim_s sim_kb <<< "$$(tail -n 1 $(GLS_DM_DIR)/sim.time 2>/dev/null)"; \
+	finish=$$(awk '$$1 == "finish" || $$1 == "fatal" { print $$2 }' $(GLS_DM_DIR)/status.txt 2>/dev/null); \
+	if [ -n "$$finish" ] && [ -n "$$sim_s" ]; then \
+	  awk -v e=$$elab_s -v ek=$$elab_kb -v s=$$sim_s -v sk=$$sim_kb -v f=$$finish -v p=$(GLS_DM_PERIOD_PS) \
+	    'BEGIN { c = int(f / p); r = (s > e) ? c / (s - e) : 0; \
+	      printf "compile %.0f s in %.1f GB, run with compile %.0f s in %.1f GB, %d cycles, %.0f cycles/s\n", \
+	        e, ek / 1048576, s, sk / 1048576, c, r }'; \
+	else \
+	  echo "FAIL gls-dm: no end time or run time recorded"; status=1; \
+	fi; \
+	compared=$$(sed -n 's/^NETLIST //p' $$log); \
+	if [ -n "$$compared" ]; then echo "$$compared"; \
+	else echo "FAIL gls-dm: the testbench did not say what it compared"; status=1; fi; \
+	known=$$(sed -n 's/^RESULT $(GLS_DM_TEST) control_known_in_reset=\([0-9]*\) control_known_after_release=\([0-9]*\)$$/\1 \2/p' $$log); \
+	if [ $$rc -ne 0 ] || ! grep -q "^TEST $(GLS_DM_TEST) PASSED" $$log || grep -q "^ERROR" $$log; then \
+	  echo "FAIL $(GLS_DM_TEST) on the demodulator netlist (exit $$rc, log $$log)"; \
+	  grep -m 10 -E "^(ERROR|FATAL)" $$log; status=1; \
+	else \
+	  echo "PASS $(GLS_DM_TEST) on the demodulator netlist"; \
+	fi; \
+	set -- $$known; \
+	if [ $$# -ne 2 ]; then \
+	  echo "FAIL reset from X: no control-output count in $$log"; status=1; \
+	elif [ $$1 -gt 0 ] && [ $$2 -gt 0 ] && ! grep -q "^ERROR.* control output unknown " $$log; then \
+	  echo "PASS reset from X: control outputs known at $$1 edges in reset and $$2 after release"; \
+	else \
+	  echo "FAIL reset from X: control outputs unknown at some edges, known at $$1 in reset and $$2 after release"; \
+	  status=1; \
+	fi; \
+	exit $$status
