@@ -124,13 +124,15 @@ pnr: $(PNR_RUNS:%=$(BUILD)/pnr/%/summary.txt) $(PNR_RUNS:%=$(BUILD)/pnr/%/equiv/
 	done
 
 # The full gf64 synthesis peaks near 8 GB, so the variants run one after the
-# other, even under make -j. A failed variant does not stop the next.
+# other, even under make -j, and the demodulator after them. A failed run does
+# not stop the next.
 .PHONY: gls-all
 gls-all:
 	@status=0; \
 	for variant in $(GLS_VARIANTS); do \
 	  $(MAKE) --no-print-directory gls VARIANT=$$variant || status=1; \
 	done; \
+	$(MAKE) --no-print-directory gls-dm || status=1; \
 	exit $$status
 
 .PRECIOUS: $(BUILD)/pnr/%/synth/summary.txt
