@@ -6,6 +6,7 @@
 
 #include "fk_chan.h"
 #include "fk_core.h"
+#include "fk_mix.h"
 
 typedef struct {
   int code;
@@ -44,13 +45,6 @@ static int parse_cn(const char *text, int none_ok) {
   return -1;
 }
 
-static unsigned long long mix(unsigned long long x) {
-  x += 0x9e3779b97f4a7c15ULL;
-  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
-  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
-  return x ^ (x >> 31);
-}
-
 static void *work(void *arg) {
   worker_t *w = arg;
   const run_t *run = w->run;
@@ -61,9 +55,9 @@ static void *work(void *arg) {
   double *llr = malloc(sizeof(double) * FK_CHAN_LEN_CAP);
 
   for (int f = w->index; f < run->frames; f += run->threads) {
-    unsigned long long key = mix(mix(run->seed) ^ ((unsigned long long)run->point << 32) ^ f);
+    unsigned long long key = fk_mix64(fk_mix64(run->seed) ^ ((unsigned long long)run->point << 32) ^ f);
     fk_chan_random_codeword(run->code, (int)(key & 0x7fffffff), x);
-    fk_chan_awgn_real(run->code, x, run->ebn0, mix(key), chan, llr);
+    fk_chan_awgn_real(run->code, x, run->ebn0, fk_mix64(key), chan, llr);
 
     int wrong = 0;
     if (run->fixed_cn != CN_NONE) {

@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "fk_core.h"
+#include "fk_mix.h"
 
 typedef struct {
   int loaded;
@@ -31,17 +32,11 @@ static chan_code_t *code_at(int code) {
   return &codes[code];
 }
 
-/* splitmix64 */
 typedef struct {
-  unsigned long long state;
+  uint64_t state;
 } rng_t;
 
-static unsigned long long rng_next(rng_t *rng) {
-  unsigned long long x = (rng->state += 0x9e3779b97f4a7c15ULL);
-  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
-  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
-  return x ^ (x >> 31);
-}
+static uint64_t rng_next(rng_t *rng) { return fk_mix64_next(&rng->state); }
 
 static void rng_seed(rng_t *rng, unsigned long long seed, unsigned long long stream) {
   rng->state = seed * 0x2545f4914f6cdd1dULL + stream;

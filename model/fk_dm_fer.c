@@ -7,6 +7,7 @@
 #include "fk_core.h"
 #include "fk_dm_model.h"
 #include "fk_dm_wave.h"
+#include "fk_mix.h"
 
 #define POINT_CAP 64
 #define PI 3.141592653589793
@@ -59,15 +60,8 @@ typedef struct {
   double ratio_min;
 } tally_t;
 
-static uint64_t mix(uint64_t x) {
-  x += 0x9e3779b97f4a7c15ULL;
-  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
-  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
-  return x ^ (x >> 31);
-}
-
 static double uniform(uint64_t *key) {
-  *key = mix(*key);
+  *key = fk_mix64(*key);
   return (*key >> 11) * (1.0 / 9007199254740992.0);
 }
 
@@ -138,7 +132,7 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
   t->ratio_min = 1e9;
 
   for (int b = run->first; b < run->bursts; b++) {
-    uint64_t key = mix(mix(run->seed) ^ ((uint64_t)point << 40) ^ (uint64_t)b);
+    uint64_t key = fk_mix64(fk_mix64(run->seed) ^ ((uint64_t)point << 40) ^ (uint64_t)b);
     fk_chan_random_codeword(run->code, (int)(key & 0x7fffffff), x);
 
     fk_dm_wave_t wave;
@@ -157,7 +151,7 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     wave.reps = reps;
     wave.symbols = run->acquire ? ACQUIRE_SYMBOLS : n;
     wave.data = x;
-    wave.seed = mix(key);
+    wave.seed = fk_mix64(key);
     /* without a payload, room for a late marker or a timeout on the noise after the burst */
     int span = run->acquire ? 2 * reps + 24 : reps + 2 + n;
     int64_t count = (int64_t)ceil(fk_dm_wave_chip_time(&wave, span * FK_DM_CHIPS)) + run->gap;
@@ -168,7 +162,7 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     fk_status_t status;
     int wrong = 0;
     if (!run->acquire) {
-      fk_chan_awgn_real(run->code, x, ebn0, mix(key ^ 0x5555), ideal, NULL);
+      fk_chan_awgn_real(run->code, x, ebn0, fk_mix64(key ^ 0x5555), ideal, NULL);
       fk_decode_opt(&run->field, &run->tables, run->recover, run->imax, run->tau, NULL, ideal, NULL,
                     dec, &status);
       for (int i = 0; i < n; i++) wrong += dec[i] != x[i];
@@ -345,7 +339,7 @@ static void run_noise(const run_t *run, int64_t samples) {
       wave.noise_only = 1;
       wave.ecn0_db = 0.0;
       wave.level = levels[l];
-      wave.seed = mix(run->seed ^ ((uint64_t)l << 48) ^ (uint64_t)done);
+      wave.seed = fk_mix64(run->seed ^ ((uint64_t)l << 48) ^ (uint64_t)done);
       int64_t count = samples - done < block ? samples - done : block;
       fk_dm_wave_samples(&wave, count, in_i, in_q);
       for (int64_t m = 0; m < count; m++) {

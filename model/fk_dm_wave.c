@@ -4,6 +4,7 @@
 #include <stdlib.h>
 
 #include "fk_dm_model.h"
+#include "fk_mix.h"
 
 #define PI 3.141592653589793
 #define ROLL_OFF 0.35
@@ -12,12 +13,7 @@ typedef struct {
   uint64_t state;
 } rng_t;
 
-static uint64_t rng_next(rng_t *rng) {
-  uint64_t x = (rng->state += 0x9e3779b97f4a7c15ULL);
-  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
-  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
-  return x ^ (x >> 31);
-}
+static uint64_t rng_next(rng_t *rng) { return fk_mix64_next(&rng->state); }
 
 static double rng_uniform(rng_t *rng) { return (rng_next(rng) >> 11) * (1.0 / 9007199254740992.0); }
 

@@ -6,6 +6,7 @@
 #include "fk_chan.h"
 #include "fk_dm_model.h"
 #include "fk_dm_wave.h"
+#include "fk_mix.h"
 #include "fk_model.h"
 
 #define PI 3.141592653589793
@@ -57,15 +58,8 @@ static int beat_metric[FK_DM_CHIPS];
 static int beat_last;
 static int beat_slot;
 
-static uint64_t mix(uint64_t x) {
-  x += 0x9e3779b97f4a7c15ULL;
-  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
-  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
-  return x ^ (x >> 31);
-}
-
 static double uniform(uint64_t *key) {
-  *key = mix(*key);
+  *key = fk_mix64(*key);
   return (*key >> 11) * (1.0 / 9007199254740992.0);
 }
 
@@ -86,7 +80,7 @@ static int grow(int64_t count) {
 static double noise_n0(int ecn0_mdb) { return pow(10.0, -ecn0_mdb / 10000.0); }
 
 void chain_init(int seed) {
-  seed_base = mix((uint64_t)(uint32_t)seed);
+  seed_base = fk_mix64((uint64_t)(uint32_t)seed);
   stream_len = 0;
   burst_count = 0;
   fk_dm_default_config(&dm_cfg);
@@ -96,14 +90,14 @@ void chain_init(int seed) {
 /* Noise alone at the noise power of a burst of the given Ec/N0 and a random level. */
 int chain_add_noise(int samples, int ecn0_mdb) {
   if (samples <= 0 || !grow(samples)) return 0;
-  uint64_t key = mix(seed_base ^ 0xa5a5a5a5ULL ^ (uint64_t)stream_len);
+  uint64_t key = fk_mix64(seed_base ^ 0xa5a5a5a5ULL ^ (uint64_t)stream_len);
   double level = LEVEL_LOW * pow(LEVEL_HIGH / LEVEL_LOW, uniform(&key));
   double n0 = noise_n0(ecn0_mdb);
   fk_dm_wave_t wave;
   memset(&wave, 0, sizeof(wave));
   wave.noise_only = 1;
   wave.level = level * sqrt(2.0 * n0 / (1.0 + 2.0 * n0));
-  wave.seed = mix(key);
+  wave.seed = fk_mix64(key);
   fk_dm_wave_samples(&wave, samples, stream_i + stream_len, stream_q + stream_len);
   stream_len += samples;
   return 1;
@@ -117,11 +111,11 @@ int chain_add_noise(int samples, int ecn0_mdb) {
 int chain_add_burst(int code, int slot, int ecn0_mdb, int lead, int spread, int tail) {
   if (burst_count >= BURSTS_CAP || fk_chan_code_q(code) != 64) return -1;
   burst_t *b = &bursts[burst_count];
-  uint64_t key = mix(seed_base ^ ((uint64_t)burst_count << 32));
+  uint64_t key = fk_mix64(seed_base ^ ((uint64_t)burst_count << 32));
   b->code = code;
   b->slot = slot;
   b->n = fk_chan_code_n(code);
-  fk_chan_random_codeword(code, (int)(mix(key) & 0x7fffffff), b->x);
+  fk_chan_random_codeword(code, (int)(fk_mix64(key) & 0x7fffffff), b->x);
 
   fk_dm_wave_t wave;
   memset(&wave, 0, sizeof(wave));
@@ -134,7 +128,7 @@ int chain_add_burst(int code, int slot, int ecn0_mdb, int lead, int spread, int 
   wave.reps = dm_cfg.pre_reps;
   wave.symbols = b->n;
   wave.data = b->x;
-  wave.seed = mix(key ^ 0x3c3c3c3cULL);
+  wave.seed = fk_mix64(key ^ 0x3c3c3c3cULL);
   int chips = (wave.reps + 2 + b->n) * FK_DM_CHIPS;
   int64_t count = (int64_t)ceil(fk_dm_wave_chip_time(&wave, chips - 1)) + tail;
   if (!grow(count)) return -1;

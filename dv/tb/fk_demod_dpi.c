@@ -1,6 +1,7 @@
 /* The model's source is included, so the shim links on its own. */
 #include "fk_dm_model.c"
 #include "fk_dm_wave.c"
+#include "fk_mix.h"
 
 #define DMT_WAVE_CAP 1000000
 
@@ -9,13 +10,6 @@ static fk_dm_config_t dmt_regs;
 static int16_t dmt_wave_i[DMT_WAVE_CAP];
 static int16_t dmt_wave_q[DMT_WAVE_CAP];
 static int dmt_wave_len;
-
-static uint64_t dmt_mix(uint64_t *state) {
-  uint64_t x = (*state += 0x9e3779b97f4a7c15ULL);
-  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
-  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
-  return x ^ (x >> 31);
-}
 
 /* model state after reset: default registers, nothing taken yet */
 void dmt_model_reset(void) {
@@ -56,7 +50,7 @@ int dmt_wave_burst(int seed, double ecn0_db, double freq, double phase, double p
   int *data = malloc(sizeof(int) * symbols);
   if (!data) return 0;
   uint64_t state = (uint64_t)seed * 7919u + 13u;
-  for (int j = 0; j < symbols; j++) data[j] = (int)(dmt_mix(&state) >> 58);
+  for (int j = 0; j < symbols; j++) data[j] = (int)(fk_mix64_next(&state) >> 58);
   fk_dm_wave_t wave = {0};
   wave.ecn0_db = ecn0_db;
   wave.no_noise = ecn0_db > 90.0;
@@ -124,5 +118,5 @@ int dmt_preview(int from, int to, int events) {
 static uint64_t dmt_rng_state = 1;
 void dmt_rng_seed(int seed) { dmt_rng_state = (uint64_t)seed * 0x2545f4914f6cdd1dULL + 5u; }
 double dmt_uniform(double low, double high) {
-  return low + (high - low) * ((dmt_mix(&dmt_rng_state) >> 11) * (1.0 / 9007199254740992.0));
+  return low + (high - low) * ((fk_mix64_next(&dmt_rng_state) >> 11) * (1.0 / 9007199254740992.0));
 }

@@ -43,7 +43,8 @@ test-dm-front: $(DM_FRONT_UNITS:%=dm-front-test-%)
 
 lint-dm-front: $(DM_FRONT_UNITS:%=dm-front-lint-%)
 
-$(DM_FRONT_BUILD)/model/%.o: $(DM_FRONT_ROOT)/model/%.c $(wildcard $(DM_FRONT_ROOT)/model/fk_dm_*.h)
+$(DM_FRONT_BUILD)/model/%.o: $(DM_FRONT_ROOT)/model/%.c $(wildcard $(DM_FRONT_ROOT)/model/fk_dm_*.h) \
+		$(DM_FRONT_ROOT)/model/fk_mix.h
 	@mkdir -p $(@D)
 	$(DM_FRONT_CC) $(DM_FRONT_CFLAGS) -c $< -o $@
 
@@ -53,7 +54,8 @@ $(DM_FRONT_BUILD)/wave_dpi.o: $(DM_FRONT_ROOT)/dv/unit/dm/fk_dm_wave_dpi.c $(DM_
 
 # build, run and lint of one unit
 define dm_front_unit
-$(DM_FRONT_BUILD)/$(1)/dpi.o: $(call dm_front_dpi,$(1)) $(wildcard $(DM_FRONT_ROOT)/model/fk_dm_*)
+$(DM_FRONT_BUILD)/$(1)/dpi.o: $(call dm_front_dpi,$(1)) $(wildcard $(DM_FRONT_ROOT)/model/fk_dm_*) \
+		$(DM_FRONT_ROOT)/model/fk_mix.h
 	@mkdir -p $$(@D)
 	$(DM_FRONT_CC) $(DM_FRONT_CFLAGS) -c $$< -o $$@
 

@@ -15,7 +15,7 @@ DM_UNIT_JOBS ?= 2
 DM_UNIT_PKG := $(DM_UNIT_ROOT)/rtl/fk_dm_pkg.sv
 DM_UNIT_WRAP := $(DM_UNIT_ROOT)/rtl/wrap/fk_ram_1r1w.sv
 DM_UNIT_MODEL := $(addprefix $(DM_UNIT_ROOT)/model/,fk_dm_model.c fk_dm_model.h fk_dm_wave.c \
-	fk_dm_wave.h)
+	fk_dm_wave.h fk_mix.h)
 
 # sources of each unit, its checker and testbench
 DM_UNIT_PARTS_decide := fk_dm_cordic.sv fk_dm_divider.sv
