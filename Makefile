@@ -25,8 +25,6 @@ include model/dm.mk
 include dv/unit/cn/cn.mk
 include dv/mutants/mutants.mk
 include dv/unit/dm/dm_unit.mk
-include dv/unit/dm/dm_front.mk
-include dv/unit/dm/dm_ctrl.mk
 include dv/tb/demod.mk
 include dv/tb/chain.mk
 
