@@ -30,8 +30,8 @@ $(DM_SO): $(DM_OBJ)
 $(DM_TEST): $(MODEL_DIR)/fk_dm_test.c $(DM_LIB) $(MODEL_LIB) $(MODEL_HDR)
 	$(MODEL_CC) $(MODEL_CFLAGS) $< $(DM_LIB) $(MODEL_LIB) -lm -o $@
 
-$(DM_FER): $(MODEL_DIR)/fk_dm_fer.c $(DM_LIB) $(MODEL_LIB) $(MODEL_HDR)
-	$(MODEL_CC) $(MODEL_CFLAGS) $< $(DM_LIB) $(MODEL_LIB) -lm -o $@
+$(DM_FER): $(MODEL_DIR)/fk_dm_fer.c $(MODEL_FER_OBJ) $(DM_LIB) $(MODEL_LIB) $(MODEL_HDR)
+	$(MODEL_CC) $(MODEL_CFLAGS) $< $(MODEL_FER_OBJ) $(DM_LIB) $(MODEL_LIB) -lm -o $@
 
 dm-model-test: $(DM_TEST)
 	$(DM_TEST) --code $(DMFER_CODE)

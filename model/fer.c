@@ -6,6 +6,7 @@
 
 #include "fk_chan.h"
 #include "fk_core.h"
+#include "fk_fer.h"
 #include "fk_mix.h"
 
 typedef struct {
@@ -91,30 +92,6 @@ static void *work(void *arg) {
 
 #define POINT_CAP 256
 
-/* start:step:stop, or points separated by commas or blanks */
-static int parse_points(const char *text, double *ebn0) {
-  double start, step, stop;
-  if (strchr(text, ':')) {
-    if (sscanf(text, "%lf:%lf:%lf", &start, &step, &stop) != 3 || step <= 0.0) return -1;
-    int count = 0;
-    for (int i = 0; start + i * step <= stop + 1e-9 && count < POINT_CAP; i++) {
-      ebn0[count++] = start + i * step;
-    }
-    return count;
-  }
-  int count = 0;
-  const char *p = text;
-  while (*p && count < POINT_CAP) {
-    char *end;
-    double value = strtod(p, &end);
-    if (end == p) return -1;
-    ebn0[count++] = value;
-    p = end;
-    while (*p == ',' || *p == ' ') p++;
-  }
-  return count;
-}
-
 static void usage(void) {
   fprintf(stderr,
           "usage: fer --code FILE --ebn0 START:STEP:STOP|LIST [--frames N] [--imax N]\n"
@@ -147,7 +124,7 @@ int main(int argc, char **argv) {
     if (!strcmp(opt, "--code")) {
       path = val;
     } else if (!strcmp(opt, "--ebn0")) {
-      points = parse_points(val, ebn0);
+      points = fk_fer_points(val, ebn0, POINT_CAP);
       if (points < 1) usage();
     } else if (!strcmp(opt, "--frames")) {
       run.frames = atoi(val);
@@ -183,17 +160,9 @@ int main(int argc, char **argv) {
   if (run.threads < 1) run.threads = (int)sysconf(_SC_NPROCESSORS_ONLN);
   if (run.threads < 1) run.threads = 1;
 
-  run.code = fk_chan_code_load(path);
+  run.code = fk_fer_code(path, &run.field, &run.tables);
   if (run.code < 0) return 2;
   int q = fk_chan_code_q(run.code);
-  fk_field_init(&run.field, q);
-  run.tables.nb = fk_chan_code_nb(run.code);
-  run.tables.mb = fk_chan_code_mb(run.code);
-  int shift[FK_MB_CAP * FK_NB_CAP];
-  fk_chan_code_tables(run.code, shift, run.tables.mult);
-  for (int b = 0; b < FK_MB_CAP; b++) {
-    for (int j = 0; j < FK_NB_CAP; j++) run.tables.shift[b][j] = shift[b * FK_NB_CAP + j];
-  }
   run.recover = recover >= 0 ? recover : fk_chan_code_recover(run.code);
   int m_total = run.tables.mb * run.field.z;
   if (run.tau <= 0) run.tau = m_total;

@@ -7,6 +7,7 @@
 #include "fk_core.h"
 #include "fk_dm_model.h"
 #include "fk_dm_wave.h"
+#include "fk_fer.h"
 #include "fk_mix.h"
 
 #define POINT_CAP 64
@@ -365,29 +366,6 @@ static void run_noise(const run_t *run, int64_t samples) {
   free(in_q);
 }
 
-static int parse_points(const char *text, double *ebn0) {
-  double start, step, stop;
-  if (strchr(text, ':')) {
-    if (sscanf(text, "%lf:%lf:%lf", &start, &step, &stop) != 3 || step <= 0.0) return -1;
-    int count = 0;
-    for (int i = 0; start + i * step <= stop + 1e-9 && count < POINT_CAP; i++) {
-      ebn0[count++] = start + i * step;
-    }
-    return count;
-  }
-  int count = 0;
-  const char *p = text;
-  while (*p && count < POINT_CAP) {
-    char *end;
-    double value = strtod(p, &end);
-    if (end == p) return -1;
-    ebn0[count++] = value;
-    p = end;
-    while (*p == ',' || *p == ' ') p++;
-  }
-  return count;
-}
-
 static void usage(void) {
   fprintf(stderr,
           "usage: dmfer --code FILE --ebn0 START:STEP:STOP|LIST [--frames N] [--imax N]\n"
@@ -423,7 +401,7 @@ int main(int argc, char **argv) {
     if (!strcmp(opt, "--code")) {
       path = val;
     } else if (!strcmp(opt, "--ebn0")) {
-      points = parse_points(val, ebn0);
+      points = fk_fer_points(val, ebn0, POINT_CAP);
       if (points < 1) usage();
     } else if (!strcmp(opt, "--frames")) {
       run.bursts = atoi(val);
@@ -486,19 +464,11 @@ int main(int argc, char **argv) {
     return 2;
   }
 
-  run.code = fk_chan_code_load(path);
+  run.code = fk_fer_code(path, &run.field, &run.tables);
   if (run.code < 0) return 2;
   if (fk_chan_code_q(run.code) != 64) {
     fprintf(stderr, "dmfer: %s is not a gf64 code\n", path);
     return 2;
-  }
-  fk_field_init(&run.field, 64);
-  run.tables.nb = fk_chan_code_nb(run.code);
-  run.tables.mb = fk_chan_code_mb(run.code);
-  int shift[FK_MB_CAP * FK_NB_CAP];
-  fk_chan_code_tables(run.code, shift, run.tables.mult);
-  for (int b = 0; b < FK_MB_CAP; b++) {
-    for (int j = 0; j < FK_NB_CAP; j++) run.tables.shift[b][j] = shift[b * FK_NB_CAP + j];
   }
   run.n = fk_chan_code_n(run.code);
   run.tau = run.tables.mb * run.field.z;

@@ -10,6 +10,8 @@ MODEL_HDR := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_LIB := $(MODEL_BUILD)/libfk_model.a
 MODEL_SO := $(MODEL_BUILD)/libfk_model.so
 MODEL_FER := $(MODEL_BUILD)/fer
+# points and code loading of the two error-rate programs
+MODEL_FER_OBJ := $(MODEL_BUILD)/fk_fer.o
 MODEL_TEST := $(MODEL_BUILD)/model_test
 MODEL_DUMP := $(MODEL_BUILD)/model_dump
 
@@ -50,8 +52,8 @@ $(MODEL_LIB): $(MODEL_LIB_OBJ)
 $(MODEL_SO): $(MODEL_LIB_OBJ)
 	$(MODEL_CC) -shared $^ -lm -o $@
 
-$(MODEL_FER): $(MODEL_DIR)/fer.c $(MODEL_LIB) $(MODEL_HDR)
-	$(MODEL_CC) $(MODEL_CFLAGS) $< $(MODEL_LIB) -lm -lpthread -o $@
+$(MODEL_FER): $(MODEL_DIR)/fer.c $(MODEL_FER_OBJ) $(MODEL_LIB) $(MODEL_HDR)
+	$(MODEL_CC) $(MODEL_CFLAGS) $< $(MODEL_FER_OBJ) $(MODEL_LIB) -lm -lpthread -o $@
 
 $(MODEL_TEST): $(MODEL_DIR)/model_test.c $(MODEL_LIB) $(MODEL_HDR)
 	$(MODEL_CC) $(MODEL_CFLAGS) $< $(MODEL_LIB) -lm -o $@
