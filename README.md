@@ -437,13 +437,16 @@ Burst demodulator:
   nothing, the output buffer is one two-port 256 x 32 macro holding 16
   beats, and the detector's history takes 16 of its 20 macros.
 - The unit testbenches repeat their clock, reset and waveform set-up from
-  one unit to the next, they are built by three make includes of the same
-  shape (`dv/unit/dm/dm_unit.mk`, `dm_front.mk`, `dm_ctrl.mk`), and the
-  chain program `model/fk_dm_fer.c` repeats the option handling and the
-  point loop of the decoder's `model/fer.c`. The chain testbench repeats the
-  decoder testbench's register addresses, which would belong in
-  `dv/tb/fk_tb_pkg.sv`, the demodulator's port checker repeats the stream
-  handshake properties of the decoder's, and the hash behind the random
-  streams stands in six model and testbench files. These are to be shared. Some
-  unit testbenches may hold a loop error's fields at their last value while
-  its valid is low, as the carrier unit's did before a mutant showed it.
+  one unit to the next. The chain testbench repeats the decoder testbench's
+  register addresses, which would belong in `dv/tb/fk_tb_pkg.sv`, and the
+  demodulator's port checker repeats the stream handshake properties of the
+  decoder's. These are to be shared. The two error-rate programs
+  (`model/fer.c`, `model/fk_dm_fer.c`) share the parsing of their points and
+  the loading of a code, but each keeps its own option loop and point loop,
+  because the options they have in common take one line each and the loops
+  differ in threads and columns. The model's self-tests fill a code's
+  layer tables themselves, as `fk_fer_code` in `model/fk_fer.c` does.
+  `dv/unit/dm/dm_front.mk` and `dm_ctrl.mk` only include `dm_unit.mk`,
+  because the mutant script builds with them by name. Some unit testbenches
+  may hold a loop error's fields at their last value while its valid is low,
+  as the carrier unit's did before a mutant showed it.
