@@ -7,6 +7,8 @@
 #include "fk_core.h"
 #include "fk_dm_model.h"
 #include "fk_dm_wave.h"
+#include "fk_fer.h"
+#include "fk_mix.h"
 
 #define POINT_CAP 64
 #define PI 3.141592653589793
@@ -59,15 +61,8 @@ typedef struct {
   double ratio_min;
 } tally_t;
 
-static uint64_t mix(uint64_t x) {
-  x += 0x9e3779b97f4a7c15ULL;
-  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
-  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
-  return x ^ (x >> 31);
-}
-
 static double uniform(uint64_t *key) {
-  *key = mix(*key);
+  *key = fk_mix64(*key);
   return (*key >> 11) * (1.0 / 9007199254740992.0);
 }
 
@@ -138,7 +133,7 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
   t->ratio_min = 1e9;
 
   for (int b = run->first; b < run->bursts; b++) {
-    uint64_t key = mix(mix(run->seed) ^ ((uint64_t)point << 40) ^ (uint64_t)b);
+    uint64_t key = fk_mix64(fk_mix64(run->seed) ^ ((uint64_t)point << 40) ^ (uint64_t)b);
     fk_chan_random_codeword(run->code, (int)(key & 0x7fffffff), x);
 
     fk_dm_wave_t wave;
@@ -157,7 +152,7 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     wave.reps = reps;
     wave.symbols = run->acquire ? ACQUIRE_SYMBOLS : n;
     wave.data = x;
-    wave.seed = mix(key);
+    wave.seed = fk_mix64(key);
     /* without a payload, room for a late marker or a timeout on the noise after the burst */
     int span = run->acquire ? 2 * reps + 24 : reps + 2 + n;
     int64_t count = (int64_t)ceil(fk_dm_wave_chip_time(&wave, span * FK_DM_CHIPS)) + run->gap;
@@ -168,7 +163,7 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     fk_status_t status;
     int wrong = 0;
     if (!run->acquire) {
-      fk_chan_awgn_real(run->code, x, ebn0, mix(key ^ 0x5555), ideal, NULL);
+      fk_chan_awgn_real(run->code, x, ebn0, fk_mix64(key ^ 0x5555), ideal, NULL);
       fk_decode_opt(&run->field, &run->tables, run->recover, run->imax, run->tau, NULL, ideal, NULL,
                     dec, &status);
       for (int i = 0; i < n; i++) wrong += dec[i] != x[i];
@@ -345,7 +340,7 @@ static void run_noise(const run_t *run, int64_t samples) {
       wave.noise_only = 1;
       wave.ecn0_db = 0.0;
       wave.level = levels[l];
-      wave.seed = mix(run->seed ^ ((uint64_t)l << 48) ^ (uint64_t)done);
+      wave.seed = fk_mix64(run->seed ^ ((uint64_t)l << 48) ^ (uint64_t)done);
       int64_t count = samples - done < block ? samples - done : block;
       fk_dm_wave_samples(&wave, count, in_i, in_q);
       for (int64_t m = 0; m < count; m++) {
@@ -369,29 +364,6 @@ static void run_noise(const run_t *run, int64_t samples) {
   }
   free(in_i);
   free(in_q);
-}
-
-static int parse_points(const char *text, double *ebn0) {
-  double start, step, stop;
-  if (strchr(text, ':')) {
-    if (sscanf(text, "%lf:%lf:%lf", &start, &step, &stop) != 3 || step <= 0.0) return -1;
-    int count = 0;
-    for (int i = 0; start + i * step <= stop + 1e-9 && count < POINT_CAP; i++) {
-      ebn0[count++] = start + i * step;
-    }
-    return count;
-  }
-  int count = 0;
-  const char *p = text;
-  while (*p && count < POINT_CAP) {
-    char *end;
-    double value = strtod(p, &end);
-    if (end == p) return -1;
-    ebn0[count++] = value;
-    p = end;
-    while (*p == ',' || *p == ' ') p++;
-  }
-  return count;
 }
 
 static void usage(void) {
@@ -429,7 +401,7 @@ int main(int argc, char **argv) {
     if (!strcmp(opt, "--code")) {
       path = val;
     } else if (!strcmp(opt, "--ebn0")) {
-      points = parse_points(val, ebn0);
+      points = fk_fer_points(val, ebn0, POINT_CAP);
       if (points < 1) usage();
     } else if (!strcmp(opt, "--frames")) {
       run.bursts = atoi(val);
@@ -492,19 +464,11 @@ int main(int argc, char **argv) {
     return 2;
   }
 
-  run.code = fk_chan_code_load(path);
+  run.code = fk_fer_code(path, &run.field, &run.tables);
   if (run.code < 0) return 2;
   if (fk_chan_code_q(run.code) != 64) {
     fprintf(stderr, "dmfer: %s is not a gf64 code\n", path);
     return 2;
-  }
-  fk_field_init(&run.field, 64);
-  run.tables.nb = fk_chan_code_nb(run.code);
-  run.tables.mb = fk_chan_code_mb(run.code);
-  int shift[FK_MB_CAP * FK_NB_CAP];
-  fk_chan_code_tables(run.code, shift, run.tables.mult);
-  for (int b = 0; b < FK_MB_CAP; b++) {
-    for (int j = 0; j < FK_NB_CAP; j++) run.tables.shift[b][j] = shift[b * FK_NB_CAP + j];
   }
   run.n = fk_chan_code_n(run.code);
   run.tau = run.tables.mb * run.field.z;
