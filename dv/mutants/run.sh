@@ -179,7 +179,7 @@ build_one() {
         "$(binary_of "$name")" >"$log" 2>&1
       ;;
     dm-front | dm-detect | dm-timing | dm-carrier)
-      submake "$build_limit" -f dv/unit/dm/dm_front.mk DM_FRONT_BUILD="$build/dm/front" \
+      submake "$build_limit" -f dv/unit/dm/dm_unit.mk DM_FRONT_BUILD="$build/dm/front" \
         DM_FRONT_VERILATOR="verilator -Wno-fatal" DM_FRONT_JOBS="$tb_jobs" \
         "$(binary_of "$name")" >"$log" 2>&1
       ;;
@@ -189,7 +189,7 @@ build_one() {
         "$(binary_of "$name")" >"$log" 2>&1
       ;;
     dm-ctrl)
-      submake "$build_limit" -f dv/unit/dm/dm_ctrl.mk DM_CTRL_BUILD="$build/dm/ctrl" \
+      submake "$build_limit" -f dv/unit/dm/dm_unit.mk DM_CTRL_BUILD="$build/dm/ctrl" \
         DM_CTRL_JOBS="$tb_jobs" "$(binary_of "$name")" >"$log" 2>&1
       ;;
     *)

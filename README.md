@@ -445,8 +445,6 @@ Burst demodulator:
   the loading of a code, but each keeps its own option loop and point loop,
   because the options they have in common take one line each and the loops
   differ in threads and columns. The model's self-tests fill a code's
-  layer tables themselves, as `fk_fer_code` in `model/fk_fer.c` does.
-  `dv/unit/dm/dm_front.mk` and `dm_ctrl.mk` only include `dm_unit.mk`,
-  because the mutant script builds with them by name. Some unit testbenches
+  layer tables themselves, as `fk_fer_code` in `model/fk_fer.c` does. Some unit testbenches
   may hold a loop error's fields at their last value while its valid is low,
   as the carrier unit's did before a mutant showed it.
