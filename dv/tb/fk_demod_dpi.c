@@ -103,21 +103,48 @@ void dmt_wave_sample(int k, int *in_i, int *in_q) {
   *in_q = dmt_wave_q[k];
 }
 
+/* a symbol that completes the start-of-frame marker, only in previews */
+#define DMT_EV_MARKER 8
+
+/* the copy of the last preview, as it stood after the step it returned */
+static fk_dm_t *dmt_peek;
+
 /* Runs a copy of the model from its current state over wave samples from..to-1 and returns
-   the first sample whose step gives one of the events, or -1. */
-int dmt_preview(int from, int to, int events) {
+   the sample whose step gives the count-th of the events, or -1. From sample switch_at on,
+   when it is not negative, the copy tests its crossings against thresh. */
+int dmt_preview_events(int from, int to, int switch_at, int thresh, int events, int count) {
   fk_dm_t *copy = malloc(sizeof(*copy));
   if (!copy) return -1;
   *copy = *dmt;
   int found = -1;
   for (int k = from; k < to && k < dmt_wave_len; k++) {
-    if (fk_dm_sample(copy, dmt_wave_i[k], dmt_wave_q[k]) & events) {
+    if (k == switch_at) copy->regs.thresh = thresh;
+    int seen = fk_dm_sample(copy, dmt_wave_i[k], dmt_wave_q[k]);
+    if ((seen & FK_DM_EV_SYMBOL) && copy->sym.state == FK_DM_MARKER &&
+        copy->marker_rep == copy->sym.rep) {
+      seen |= DMT_EV_MARKER;
+    }
+    if ((seen & events) && --count <= 0) {
       found = k;
       break;
     }
   }
-  free(copy);
+  free(dmt_peek);
+  dmt_peek = copy;
   return found;
+}
+
+long long dmt_peek_burst(int field) {
+  return dmt_peek ? (long long)fk_dm_burst_field(dmt_peek, field) : -1;
+}
+
+int dmt_preview(int from, int to, int events) {
+  return dmt_preview_events(from, to, -1, 0, events, 1);
+}
+
+/* drops the wave from sample length on, to build it again */
+void dmt_wave_cut(int length) {
+  if (length >= 0 && length < dmt_wave_len) dmt_wave_len = length;
 }
 
 /* uniform in [low, high) from the test's seed */

@@ -764,6 +764,26 @@
         watchdog_cycles = 20_000;
         test_power_up();
       end
+      "thresh": begin
+        watchdog_cycles = 120_000;
+        test_thresh();
+      end
+      "status_load": begin
+        watchdog_cycles = 100_000;
+        test_status_load();
+      end
+      "long_bursts": begin
+        watchdog_cycles = 300_000;
+        test_long_bursts();
+      end
+      "extremes": begin
+        watchdog_cycles = 150_000;
+        test_extremes();
+      end
+      "late_detect": begin
+        watchdog_cycles = 150_000;
+        test_late_detect();
+      end
       default: $fatal(1, "fk_demod_tb: no test %s", test_name);
     endcase
   end
@@ -776,3 +796,455 @@
       default: m_axis_tready <= 1'b0;
     endcase
   end
+
+  // register timing, the longest bursts, the register extremes and the late detection
+
+  import "DPI-C" function int dmt_preview_events(input int from, input int to, input int switch_at,
+                                                input int thresh, input int events,
+                                                input int count);
+  import "DPI-C" function void dmt_wave_cut(input int length);
+  import "DPI-C" function longint dmt_peek_burst(input int field);
+
+  localparam int EV_MARKER = 8;
+  // noise crosses on about 4 % of samples, mostly apart
+  localparam int THRESH_LOW = 700;
+  localparam int THRESH_HIGH = 65535;
+
+  // lets the model take every accepted sample, so that a preview starts at wave_next
+  task automatic settle();
+    repeat (MODEL_DELAY + 4) @(negedge clk);
+    if (model_pipe.size() != 0) fail("the model has samples left to take");
+  endtask
+
+  // an access phase in the cycle in which wave sample index is accepted, at one sample a clock
+  task automatic write_at_sample(int index, logic [APB_ADDR_W-1:0] addr,
+                                 logic [APB_DATA_W-1:0] data);
+    longint accepted;
+    accepted_cycle(index - 8, accepted);
+    wait_for_setup(accepted + 8);
+    apb_write(addr, data);
+  endtask
+
+  // Samples accepted in the 15 cycles up to a THRESH write may take either value. The
+  // write is placed only where the first detections are the same whichever they take.
+  function automatic bit thresh_order_free(int index, int value);
+    for (int count = 1; count <= 3; count++) begin
+      if (dmt_preview_events(wave_next, dmt_wave_length(), index - 15, value, EV_DETECT, count) !=
+          dmt_preview_events(wave_next, dmt_wave_length(), index + 1, value, EV_DETECT, count)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic expect_detection_at(int first, longint want, string what);
+    if (rtl_detect_cycles.size() <= first || detect_cycles.size() <= first) begin
+      fail($sformatf("%s: no detection", what));
+    end else begin
+      expect_equal({what, ": detection cycle of the design"}, rtl_detect_cycles[first], want);
+      expect_equal({what, ": detection cycle of the model"}, detect_cycles[first], want);
+    end
+  endtask
+
+  task automatic test_thresh();
+    int from;
+    int start;
+    int first;
+    int index;
+    int detections;
+    int beats;
+    longint accepted;
+    longint want;
+    configure(16, 0);
+    enable();
+
+    // lowered at noise, so that the first sample accepted after the write detects
+    add_noise(0.125, 10000);
+    from = wave_next;
+    index = -1;
+    start = from + 2000;
+    while (index < 0 && start < from + 9000) begin
+      first = dmt_preview_events(from, dmt_wave_length(), start, THRESH_LOW, EV_DETECT, 1);
+      if (first < 0) break;
+      if (thresh_order_free(first - 1, THRESH_LOW)) index = first;
+      start = first + 1;
+    end
+    if (index < 0) fail("no crossing at the low threshold with none in the 16 samples before it");
+    if (index >= 0 && dmt_preview(from, dmt_wave_length(), EV_DETECT) == index) begin
+      fail("the noise detects at the default threshold");
+    end
+    detections = rtl_detect_cycles.size();
+    fork
+      feed_rest();
+      if (index >= 0) begin
+        write_at_sample(index - 1, ADDR_THRESH, THRESH_LOW);
+        want = apb_cycle + 1 + MODEL_DELAY;
+      end
+    join
+    if (index >= 0) expect_detection_at(detections, want, "THRESH lowered at noise");
+
+    // raised at noise, with the detecting sample accepted 16 cycles before the write
+    settle();
+    add_noise(0.125, 10000);
+    from = wave_next;
+    index = dmt_preview(from, dmt_wave_length(), EV_DETECT);
+    if (index < from + 40) begin
+      fail("no detection at the low threshold to aim the write at");
+    end else if (dmt_preview_events(from, dmt_wave_length(), index, THRESH_HIGH, EV_DETECT, 1) ==
+                 index) begin
+      fail("the sample detects at both thresholds");
+    end else if (!thresh_order_free(index + 16, THRESH_HIGH)) begin
+      fail("the write meets a crossing it can change");
+    end
+    detections = rtl_detect_cycles.size();
+    fork
+      feed_rest();
+      if (index >= from + 40) begin
+        accepted_cycle(index, accepted);
+        wait_for_setup(accepted + 16);
+        apb_write(ADDR_THRESH, THRESH_HIGH);
+      end
+    join
+    if (index >= from + 40) expect_detection_at(detections, accepted + MODEL_DELAY, "THRESH raised at noise");
+
+    // the default back at noise, low during a payload, high during a false detection
+    settle();
+    add_noise(0.125, 1000);
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.125, 16, 300, 0);
+    add_noise(0.125, 9000);
+    index = wave_next + 300;
+    while (!thresh_order_free(index, THRESH_DEFAULT) && index < wave_next + 900) index += 50;
+    if (!thresh_order_free(index, THRESH_DEFAULT)) fail("no place at noise for the write");
+    detections = rtl_detect_cycles.size();
+    beats = beats_out;
+    fork
+      feed_rest();
+      begin
+        write_at_sample(index, ADDR_THRESH, THRESH_DEFAULT);
+        while (beats_out == beats && wave_next < dmt_wave_length()) @(negedge clk);
+        apb_write(ADDR_THRESH, THRESH_LOW);
+        while (rtl_detect_cycles.size() < detections + 2 && wave_next < dmt_wave_length()) begin
+          @(negedge clk);
+        end
+        if (rtl_detect_cycles.size() < detections + 2) begin
+          fail("no detection on the noise after the burst at the low threshold");
+        end else begin
+          apb_write(ADDR_THRESH, THRESH_HIGH);
+        end
+      end
+    join
+
+    // the default again in the preamble of a burst
+    settle();
+    from = wave_next;
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.125, 16, 600, 40);
+    index = from + 600 + 12 * 128;
+    while (!thresh_order_free(index, THRESH_DEFAULT) && index < from + 600 + 16 * 128) index += 16;
+    if (!thresh_order_free(index, THRESH_DEFAULT)) fail("no place in the preamble for the write");
+    fork
+      feed_rest();
+      write_at_sample(index, ADDR_THRESH, THRESH_DEFAULT);
+    join
+    if (count_bursts != 2) fail($sformatf("the model received %0d of 2 bursts", count_bursts));
+    finish_test();
+  endtask
+
+  function automatic logic [APB_DATA_W-1:0] status_value(int which, longint freq_est,
+                                                         longint amplitude, longint noise_sum,
+                                                         longint gain);
+    case (which)
+      0: return APB_DATA_W'(signed'(16'(freq_est)));
+      1: return APB_DATA_W'(amplitude);
+      2: return APB_DATA_W'(noise_sum >> NOISE_SUM_SHIFT);
+      default: return APB_DATA_W'(gain);
+    endcase
+  endfunction
+
+  // two reads back to back, with access phases in cycles target and target + 2
+  task automatic read_pair(logic [APB_ADDR_W-1:0] addr, longint target,
+                           output logic [APB_DATA_W-1:0] first,
+                           output logic [APB_DATA_W-1:0] second);
+    wait_for_setup(target);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = addr;
+    pwrite = 1'b0;
+    pstrb = 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    first = apb_rdata;
+    if (apb_cycle != target) fail("the first read missed its cycle");
+    penable = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    second = apb_rdata;
+    if (apb_cycle != target + 2) fail("the second read missed its cycle");
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // reads of the burst status registers and STATUS around the cycle of their load
+  task automatic test_status_load();
+    logic [APB_ADDR_W-1:0] addresses[5] = '{ADDR_FREQ_EST, ADDR_AMPLITUDE, ADDR_NOISE_SUM,
+                                            ADDR_GAIN, ADDR_STATUS};
+    logic [APB_DATA_W-1:0] old_value;
+    logic [APB_DATA_W-1:0] new_value;
+    logic [APB_DATA_W-1:0] first;
+    logic [APB_DATA_W-1:0] second;
+    longint accepted;
+    longint load_delay;
+    longint load_cycle;
+    int marker;
+    int which;
+    int early;
+    configure(4, 0);
+    enable();
+    load_delay = -1;
+    for (int b = 0; b < 11; b++) begin
+      settle();
+      add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0),
+                b % 2 == 0 ? 0.25 : 1.0 / 16.0, 4, 300, 40);
+      marker = dmt_preview_events(wave_next, dmt_wave_length(), -1, 0, EV_MARKER, 1);
+      if (marker < 0) begin
+        fail("no marker in the stimulus");
+        feed_rest();
+        continue;
+      end
+
+      // burst 0 finds the load cycle, then each register is read at the load and 2 cycles
+      // later, and 1 cycle before and after it
+      which = (b - 1) % 5;
+      early = (b - 1) / 5;
+      old_value = '0;
+      if (which == 4) begin
+        old_value = APB_DATA_W'(STATE_MARKER);
+      end else if (status_loaded) begin
+        old_value = status_value(which, status_burst.freq_est, status_burst.amplitude,
+                                 status_burst.noise_sum, status_burst.gain);
+      end
+      load_cycle = -1;
+      fork
+        feed_rest();
+        begin
+          accepted_cycle(marker, accepted);
+          fork
+            begin
+              while (dut.ctrl_state != STATE_PAYLOAD) @(negedge clk);
+              load_cycle = cycle - 1;
+            end
+            if (b > 0 && load_delay >= 0) begin
+              read_pair(addresses[which], accepted + load_delay - early, first, second);
+            end
+          join
+          if (b == 0) begin
+            load_delay = load_cycle - accepted;
+            $display("STATUS changes to PAYLOAD %0d cycles after the marker's last sample", load_delay);
+          end else if (load_cycle != accepted + load_delay) begin
+            fail($sformatf("burst %0d loads %0d cycles after its marker's last sample, not %0d", b,
+                           load_cycle - accepted, load_delay));
+          end
+        end
+      join
+      if (b == 0) continue;
+
+      if (which == 4) begin
+        new_value = APB_DATA_W'(STATE_PAYLOAD);
+      end else begin
+        new_value = status_value(which, dmt_burst(BURST_FREQ_EST), dmt_burst(BURST_AMPLITUDE),
+                                 dmt_burst(BURST_NOISE_SUM), dmt_burst(BURST_GAIN));
+      end
+      if (old_value == new_value) fail($sformatf("register %h: two bursts with one value", addresses[which]));
+      if (first != old_value || second != new_value) begin
+        fail($sformatf("register %h read %0d and %0d cycles from its load: %h and %h, expected %h and %h",
+                       addresses[which], -early, 2 - early, first, second, old_value, new_value));
+      end
+    end
+    if (count_bursts != 11) fail($sformatf("the model received %0d of 11 bursts", count_bursts));
+    finish_test();
+  endtask
+
+  // two bursts of 1,008 symbols with no gap, at opposite ends of the offsets
+  task automatic test_long_bursts();
+    real sign;
+    sign = ($urandom % 2 == 0) ? 1.0 : -1.0;
+    configure(int'(BURST_SYMS_MAX), 1);
+    enable();
+    add_burst(dmt_uniform(-5.0, 10.0), 0.004 * sign, 100.0, 0.125, int'(BURST_SYMS_MAX), 300, 0);
+    add_burst(dmt_uniform(-5.0, 10.0), -0.004 * sign, -100.0, 0.125, int'(BURST_SYMS_MAX), 0, 40);
+    feed_rest();
+    drain(800);
+    if (count_bursts != 2) fail($sformatf("the model received %0d of 2 bursts", count_bursts));
+    expect_at_least("beats", beats_out, 2 * int'(BURST_SYMS_MAX));
+    expect_at_least("cycles between symbol starts", int'(symbol_gap_min), SYMBOL_CYCLES_MIN);
+    finish_test();
+  endtask
+
+  // ENABLE cleared once a detection that runs on has ended
+  task automatic stop_search();
+    apb_write(ADDR_CTRL, 32'h0);
+    while (dut.ctrl_state != STATE_IDLE) begin
+      add_noise(0.125, 500);
+      feed_rest();
+    end
+  endtask
+
+  // R first up and last down, so that every write meets the sum rule
+  task automatic set_reps(int pre, int det, int pull, int amp);
+    apb_write(ADDR_PRE_REPS, 32'd63);
+    apb_write(ADDR_DET_REPS, APB_DATA_W'(det));
+    apb_write(ADDR_PULL_REPS, APB_DATA_W'(pull));
+    apb_write(ADDR_AMP_REPS, APB_DATA_W'(amp));
+    apb_write(ADDR_PRE_REPS, APB_DATA_W'(pre));
+  endtask
+
+  // one burst at each extreme of the repetition counts and the gain fields
+  task automatic test_extremes();
+    int reps[8][4] = '{
+        '{13, 1, 1, 1},
+        '{63, 15, 15, 15},
+        '{27, 15, 1, 1},
+        '{41, 1, 15, 15},
+        '{32, 8, 6, 8},
+        '{32, 8, 6, 8},
+        '{32, 8, 6, 8},
+        '{32, 8, 6, 8}
+    };
+    // timing acquisition and tracking, carrier acquisition and tracking
+    logic [APB_DATA_W-1:0] gains[8][4] = '{
+        '{TIMING_ACQ_DEFAULT, TIMING_TRK_DEFAULT, CARRIER_ACQ_DEFAULT, CARRIER_TRK_DEFAULT},
+        '{TIMING_ACQ_DEFAULT, TIMING_TRK_DEFAULT, CARRIER_ACQ_DEFAULT, CARRIER_TRK_DEFAULT},
+        '{TIMING_ACQ_DEFAULT, TIMING_TRK_DEFAULT, CARRIER_ACQ_DEFAULT, CARRIER_TRK_DEFAULT},
+        '{TIMING_ACQ_DEFAULT, TIMING_TRK_DEFAULT, CARRIER_ACQ_DEFAULT, CARRIER_TRK_DEFAULT},
+        '{32'h0, 32'h0, 32'h0, 32'h0},
+        '{32'h1F0F_1F0F, 32'h1F0F_1F0F, 32'h1F0F_1F0F, 32'h1F0F_1F0F},
+        '{32'h000F_000F, 32'h000F_000F, 32'h000F_000F, 32'h000F_000F},
+        '{32'h1F0F_000F, 32'h000F_1F0F, 32'h1F0F_000F, 32'h000F_1F0F}
+    };
+    logic [APB_ADDR_W-1:0] gain_addresses[4] = '{ADDR_TIMING_ACQ, ADDR_TIMING_TRK,
+                                                 ADDR_CARRIER_ACQ, ADDR_CARRIER_TRK};
+    string outcome;
+    int bursts;
+    int detections;
+    outcome = "";
+    configure(8, 0);
+    for (int c = 0; c < 8; c++) begin
+      if (c > 0) stop_search();
+      set_reps(reps[c][0], reps[c][1], reps[c][2], reps[c][3]);
+      for (int g = 0; g < 4; g++) apb_write(gain_addresses[g], gains[c][g]);
+      enable();
+      bursts = count_bursts;
+      detections = count_detects;
+      add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.125, 8, 300, 40);
+      add_noise(0.125, 200);
+      feed_rest();
+      settle();
+      outcome = {outcome, $sformatf(" %0d/%0d", count_bursts - bursts, count_detects - detections)};
+    end
+    $display("RESULT extremes: bursts received / detections of each setting:%s", outcome);
+    finish_test();
+  endtask
+
+  // weak burst of 16 symbols after lead samples of noise, from a seed given so it can be rebuilt
+  task automatic add_weak_burst(int seed, real freq, real phase, real ppm, real start);
+    int count;
+    count = int'(start) + dmt_burst_samples(int'(regs[4]), 16, ppm) + 40;
+    if (dmt_wave_burst(seed, 10.0, freq, phase, ppm, start, 1.0 / 16.0, int'(regs[4]), 16,
+                       count) == 0) begin
+      fail("the waveform does not fit the generator's buffer");
+    end
+  endtask
+
+  // A strong burst, then noise, in which the detector fires late, then a weak burst at an
+  // offset from that detection. Strong bursts are drawn until one gives a late detection.
+  // The model's verdict on the weak burst comes from a preview of the whole trial.
+  task automatic test_late_detect();
+    int offsets[5] = '{100, 400, 700, 1400, 2800};
+    int base;
+    int strong_end;
+    int weak_end;
+    int late;
+    int late_end;
+    int tries;
+    int seed;
+    int bursts_before;
+    int payload_ends;
+    int ended;
+    longint end_sample;
+    real freq;
+    real phase;
+    real ppm;
+    real frac;
+    string verdict;
+    logic [APB_DATA_W-1:0] design_before;
+    logic [APB_DATA_W-1:0] design_after;
+    configure(16, 0);
+    enable();
+    foreach (offsets[t]) begin
+      settle();
+      base = wave_next;
+      late = -1;
+      tries = 0;
+      while (late < 0 && tries < 40) begin
+        dmt_wave_cut(base);
+        add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.25, 16, 300, 0);
+        strong_end = dmt_wave_length();
+        seed = int'($urandom);
+        freq = dmt_uniform(-0.004, 0.004);
+        phase = dmt_uniform(0.0, TWO_PI);
+        ppm = dmt_uniform(-100.0, 100.0);
+        frac = dmt_uniform(0.0, 1.0);
+        add_weak_burst(seed, freq, phase, ppm, 6000.0 + frac);
+        late = dmt_preview_events(base, strong_end + 4000, -1, 0, EV_DETECT, 2);
+        tries++;
+      end
+      if (late < 0) begin
+        fail("no late detection after 40 strong bursts");
+        feed_rest();
+        continue;
+      end
+      late_end = -1;
+      for (int count = 1; late_end <= late && count < 8; count++) begin
+        late_end = dmt_preview_events(base, dmt_wave_length(), -1, 0, EV_BURST, count);
+        if (late_end < 0) break;
+      end
+
+      // the weak burst's noise goes on after it, so that a payload taken late still ends
+      dmt_wave_cut(strong_end);
+      add_weak_burst(seed, freq, phase, ppm, real'(late - strong_end + offsets[t]) + frac);
+      weak_end = dmt_wave_length() - 40;
+      add_noise(0.0255, 2500);
+      if (dmt_preview_events(base, dmt_wave_length(), -1, 0, EV_DETECT, 2) != late) begin
+        fail("the weak burst moved the late detection");
+      end
+      verdict = "lost";
+      payload_ends = 0;
+      for (int count = 1; count < 12; count++) begin
+        ended = dmt_preview_events(base, dmt_wave_length(), -1, 0, EV_BURST, count);
+        if (ended < 0) break;
+        if (dmt_peek_burst(BURST_END) != END_BY_PAYLOAD) continue;
+        payload_ends++;
+        end_sample = dmt_peek_burst(BURST_END_SAMPLE);
+        if (end_sample > weak_end - 64 && end_sample < weak_end + 64) begin
+          verdict = "received";
+        end else if (end_sample >= weak_end + 64) begin
+          verdict = $sformatf("taken with its marker %0d repetitions late",
+                              (end_sample - weak_end + 64) / 128);
+        end
+      end
+
+      bursts_before = count_bursts;
+      apb_read(ADDR_BURSTS, design_before);
+      feed_rest();
+      settle();
+      apb_read(ADDR_BURSTS, design_after);
+      expect_equal("bursts of the trial", count_bursts - bursts_before, payload_ends);
+      expect_equal("BURSTS of the trial", longint'(design_after - design_before), payload_ends);
+      $display("RESULT late_detect: detection %0d samples after the strong burst (try %0d), busy %0d samples, weak burst %0d samples after it %s, %0d bursts in the model and %0d in BURSTS",
+               late - strong_end, tries, late_end - late, offsets[t], verdict,
+               count_bursts - bursts_before, design_after - design_before);
+    end
+    finish_test();
+  endtask
