@@ -743,6 +743,12 @@ once the model has taken the samples accepted before the write if a burst is
 still running on. Clearing ENABLE stops the model at once in
 SEARCH, or at the end of the burst in progress.
 
+The interface leaves free whether the samples accepted in the 15 cycles up
+to a THRESH write's access phase are tested against the old or the new
+value, and the model takes the new value from the sample accepted 14 cycles
+before. ``thresh`` therefore places each write where a copy of the model
+gives the same detections with the change at either end of that window.
+
 .. list-table:: Compared with the model
    :header-rows: 1
 
@@ -821,8 +827,9 @@ Tests
 ~~~~~
 
 Bursts have the default repetitions (R = 32, K_det = 8, P = 6, K_a = 8) and
-the default gains, and 63 or 126 payload symbols except where a test needs
-another length. Waveform parameters are drawn from the seed.
+the default gains except in ``extremes``, and 63 or 126 payload symbols except
+where a test needs another length. Waveform parameters are drawn from the
+seed.
 
 .. list-table::
    :header-rows: 1
@@ -889,6 +896,49 @@ another length. Waveform parameters are drawn from the seed.
    * - ``power_up``
      - ``rst_n`` low from time zero with no edge on it, then one burst.
        Every other test starts its reset with a falling edge at 1 ns.
+   * - ``thresh``
+     - THRESH written while the detector runs. At noise it is lowered from
+       2,800 to 700 in the cycle before the accept of a sample that crosses
+       700, which must detect, and raised to 65,535 16 cycles after the
+       accept of a sample that crosses 700 only, which must still detect.
+       Both detections must come 15 cycles after their sample's accept in
+       the design and in the model. THRESH is then set back to 2,800 at
+       noise, lowered to 700 during the payload of a burst, raised to 65,535
+       during the false detection that follows that burst, and set to 2,800
+       12 repetitions into the preamble of a second burst. Both bursts must
+       be received.
+   * - ``status_load``
+     - Eleven bursts of 4 symbols at levels 1/4 and 1/16 in turn. The first
+       gives the cycle in which STATUS changes to PAYLOAD, counted from the
+       accept of the sample that completes the marker. In each later burst
+       one of FREQ_EST, AMPLITUDE, NOISE_SUM, GAIN and STATUS is read twice
+       back to back, in that cycle and 2 cycles later, or 1 cycle before and
+       1 after it. A read in or before that cycle must return the value of
+       the burst before (for STATUS, MARKER), and a read after it the new
+       one, which must differ.
+   * - ``long_bursts``
+     - Two bursts of 1,008 symbols with no gap, one sample a clock, code
+       slot 1, Ec/N0 from -5 to +10 dB. The first is at +100 ppm with the
+       carrier offset at one end of +/-0.4 % of the chip rate, the second at
+       -100 ppm and the other end. Both must be received, every beat must
+       come out and symbols must start 127 cycles or more apart.
+   * - ``extremes``
+     - A burst of 8 symbols at +10 dB for each of eight settings, with
+       ENABLE cleared between them. (R, K_det, P, K_a) is (13, 1, 1, 1),
+       (63, 15, 15, 15), (27, 15, 1, 1) and (41, 1, 15, 15) with the default
+       gains. With the default repetitions, the four gain registers are all
+       0, all 0x1F0F1F0F (mantissas 15, shifts 31), all 0x000F000F
+       (mantissas 15, shifts 0), and 0x1F0F000F for acquisition with
+       0x000F1F0F for tracking. Whether each burst is received is reported,
+       not required.
+   * - ``late_detect``
+     - Five trials. A burst of 16 symbols at level 1/4 is followed by the
+       noise of a burst at 1/16, in which the detector fires late, and then
+       by that weaker burst with its preamble 100, 400, 700, 1,400 or 2,800
+       samples after the late detection. Strong bursts are drawn until one
+       gives such a detection. The weak burst's outcome (received, taken
+       with its marker late, or lost) is read from a copy of the model and
+       reported. BURSTS must count the model's bursts of each trial.
 
 Each test has a cycle watchdog that ends it as a failure.
 
@@ -901,21 +951,31 @@ Results
    * - Run
      - Result
    * - ``make test-demod-top`` (SEED = 7)
-     - 12 of 12 passed. ``random``: 2,788 repetitions and symbols, 26
+     - 17 of 17 passed in 15 s with one job, the build apart. ``random``: 2,788 repetitions and symbols, 26
        detections and 2,079 beats compared, each beat at exactly T_in + 57.
        ``backpressure``: 3 overflows and 2 stand-ins, 65 beats at exactly
        T_in + 57 with the buffer empty and 4 later behind pending beats.
        ``requests``: 5,978 STATUS reads, 2 of them in a cycle in which the
        state changed. ``noise``: no detection on noise at the default
        threshold, 14 false detections at THRESH = 300, no beat from them,
-       and the burst after them received. Shortest symbol 127 cycles at one
-       sample a clock.
-   * - ``make test-demod-sweep`` (seeds 1 to 20, 12 tests each)
-     - 238 of 240 passed, 0 failed, 2 listed known issues (``strong_step``
-       on seeds 11 and 15), 1 minute 50 s on four jobs. The 240 runs
-       compared 106,019 repetitions and symbols, 1,272 detections and 71,884
-       beats (40 stand-ins). 71,124 beats were valid at exactly T_in + 57
-       with the buffer empty, and 80 behind pending beats, none early.
+       and the burst after them received. ``status_load``: STATUS changes
+       to PAYLOAD, and the four burst status registers are loaded, 23 cycles
+       after the accept of the sample that completes the marker.
+       ``long_bursts``: 2,071 repetitions and symbols and 2,016 beats
+       compared in 268,735 cycles. Shortest symbol 127 cycles at one sample a
+       clock.
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 17 tests each)
+     - 338 of 340 passed, 0 failed, 2 listed known issues (``strong_step``
+       on seeds 11 and 15), 4 minutes 19 s on one job. The 340 runs
+       compared 175,441 repetitions and symbols, 2,473 detections and
+       118,092 beats (40 stand-ins). 117,332 beats were valid at exactly
+       T_in + 57 with the buffer empty, and 80 behind pending beats, none
+       early.
+   * - The same, tests ``thresh``, ``status_load``, ``long_bursts``,
+       ``extremes`` and ``late_detect`` (seeds 1 to 20)
+     - 100 of 100 passed. CPU time a run: ``thresh`` 0.4 s, ``status_load``
+       0.4 s, ``long_bursts`` 2.5 s, ``extremes`` 0.6 s, ``late_detect``
+       1.0 s.
 
 Two tests found faults of the design, which are fixed and now pass on every
 seed of the sweep. In ``enable_at_end``, a write that set ENABLE in the
@@ -936,9 +996,32 @@ sample, and fails the signal test. A later detection takes its marker 7 or
 the design agree on every record, so this is the algorithm's behaviour and
 not a difference of the design. Its cause has not been analysed.
 
-These cases of the interface chapter have no top-level test: THRESH written
-while the detector runs, a read of FREQ_EST, AMPLITUDE, NOISE_SUM or GAIN in the cycle they
-are loaded, bursts of 1,008 symbols, repetition counts and gains other
-than the defaults in a burst (except P = 5 in ``requests``), and the counters
-at 2^32. The chain with the gf64 decoder has its own testbench (see Chain
-test).
+In ``late_detect`` the detector fired late after every strong burst drawn,
+406 to 995 samples after its last chip, and each such detection kept the
+block busy for 2,178 to 2,287 samples. A weak burst whose preamble began 100
+samples after the late detection was taken with its marker 1 to 14
+repetitions late on 19 seeds and lost on seed 7. On seed 3, for example, the
+block returned to SEARCH and detected the weak burst 17 repetitions into its
+preamble, so that its marker came while the block was still in ESTIMATE, and
+two negative payload repetitions in a row were then taken for the marker.
+Weak bursts from 400 samples after the late detection were received on every
+seed. The model and the design agree on every record, so these are figures
+of the algorithm.
+
+In ``extremes`` the burst was received on every seed at (R, K_det, P, K_a) =
+(13, 1, 1, 1), (63, 15, 15, 15) and (27, 15, 1, 1), and with all gains 0 or
+at their smallest nonzero value. At (41, 1, 15, 15) it was received on 10 of
+20 seeds. On the others the detector fired at filtered sample 258 to 288,
+within the first repetition of a preamble that starts near sample 300, the
+signal test failed, and the false detection lasted until about sample
+4,600, past all but a few of the 41 preamble repetitions. With the largest
+gains the burst was received on 15 seeds, and with the largest proportional
+and smallest integral gains for acquisition and the reverse for tracking on
+18. The model and the design agreed on every seed.
+
+The counters at 2^32 have no top-level test. They are read-only, reset to
+zero and count only their events, and even at K_det = P = K_a = 1 a false
+detection occupies the block for 642 samples or more (``extremes``), so
+2^32 counts need more than 2.7e12 cycles, most of a year of this testbench
+at about 1e5 cycles a second. The chain with the gf64 decoder has its own testbench
+(see Chain test).
