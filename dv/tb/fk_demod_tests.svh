@@ -784,6 +784,14 @@
         watchdog_cycles = 150_000;
         test_late_detect();
       end
+      "counter_load": begin
+        watchdog_cycles = 80_000;
+        test_counter_load();
+      end
+      "short_gap": begin
+        watchdog_cycles = 80_000;
+        test_short_gap();
+      end
       default: $fatal(1, "fk_demod_tb: no test %s", test_name);
     endcase
   end
@@ -1157,6 +1165,28 @@
     end
   endtask
 
+  // the model's outcome for the burst whose last chip is at sample last_chip, from a preview
+  // of the wave from base, with the payload ends of the wave
+  function automatic string preview_verdict(int base, int last_chip, output int payload_ends);
+    string verdict;
+    longint end_sample;
+    verdict = "lost";
+    payload_ends = 0;
+    for (int count = 1; count < 12; count++) begin
+      if (dmt_preview_events(base, dmt_wave_length(), -1, 0, EV_BURST, count) < 0) break;
+      if (dmt_peek_burst(BURST_END) != END_BY_PAYLOAD) continue;
+      payload_ends++;
+      end_sample = dmt_peek_burst(BURST_END_SAMPLE);
+      if (end_sample > last_chip - 64 && end_sample < last_chip + 64) begin
+        verdict = "received";
+      end else if (end_sample >= last_chip + 64) begin
+        verdict = $sformatf("taken with its marker %0d repetitions late",
+                            (end_sample - last_chip + 64) / 128);
+      end
+    end
+    return verdict;
+  endfunction
+
   // A strong burst, then noise, in which the detector fires late, then a weak burst at an
   // offset from that detection. Strong bursts are drawn until one gives a late detection.
   // The model's verdict on the weak burst comes from a preview of the whole trial.
@@ -1171,8 +1201,6 @@
     int seed;
     int bursts_before;
     int payload_ends;
-    int ended;
-    longint end_sample;
     real freq;
     real phase;
     real ppm;
@@ -1219,21 +1247,7 @@
       if (dmt_preview_events(base, dmt_wave_length(), -1, 0, EV_DETECT, 2) != late) begin
         fail("the weak burst moved the late detection");
       end
-      verdict = "lost";
-      payload_ends = 0;
-      for (int count = 1; count < 12; count++) begin
-        ended = dmt_preview_events(base, dmt_wave_length(), -1, 0, EV_BURST, count);
-        if (ended < 0) break;
-        if (dmt_peek_burst(BURST_END) != END_BY_PAYLOAD) continue;
-        payload_ends++;
-        end_sample = dmt_peek_burst(BURST_END_SAMPLE);
-        if (end_sample > weak_end - 64 && end_sample < weak_end + 64) begin
-          verdict = "received";
-        end else if (end_sample >= weak_end + 64) begin
-          verdict = $sformatf("taken with its marker %0d repetitions late",
-                              (end_sample - weak_end + 64) / 128);
-        end
-      end
+      verdict = preview_verdict(base, weak_end, payload_ends);
 
       bursts_before = count_bursts;
       apb_read(ADDR_BURSTS, design_before);
@@ -1245,6 +1259,129 @@
       $display("RESULT late_detect: detection %0d samples after the strong burst (try %0d), busy %0d samples, weak burst %0d samples after it %s, %0d bursts in the model and %0d in BURSTS",
                late - strong_end, tries, late_end - late, offsets[t], verdict,
                count_bursts - bursts_before, design_after - design_before);
+    end
+    finish_test();
+  endtask
+
+  // a counter read twice around its event: the old value up to the event's cycle, then the new
+  task automatic counter_pair(logic [APB_ADDR_W-1:0] addr, string name, longint target,
+                              int early, int old);
+    logic [APB_DATA_W-1:0] first;
+    logic [APB_DATA_W-1:0] second;
+    read_pair(addr, target - early, first, second);
+    if (first != APB_DATA_W'(old) || second != APB_DATA_W'(old + 1)) begin
+      fail($sformatf("%s read %0d and %0d cycles from its event: %0d and %0d, expected %0d and %0d",
+                     name, -early, 2 - early, first, second, old, old + 1));
+    end
+  endtask
+
+  // DETECTS, BURSTS and FALSE_DETECTS read in and around the cycle of their event
+  task automatic test_counter_load();
+    longint accepted;
+    longint end_delay[2];
+    int detect_index;
+    int end_index;
+    int detects;
+    int bursts;
+    int falses;
+    int pairs;
+    bit false_end;
+    string kind;
+    configure(4, 0);
+    pairs = 0;
+    enable();
+    end_delay = '{-1, -1};
+
+    // three bursts, then noise at the low threshold, which gives false detections
+    for (int segment = 0; segment < 6; segment++) begin
+      settle();
+      if (segment == 3) apb_write(ADDR_THRESH, THRESH_LOW);
+      if (segment < 3) begin
+        add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.125, 4, 300, 40);
+      end else begin
+        add_noise(0.125, 6000);
+      end
+      detect_index = dmt_preview(wave_next, dmt_wave_length(), EV_DETECT);
+      // the first end of the kind wanted, since a burst can follow a false detection
+      false_end = segment >= 3;
+      end_index = -1;
+      for (int count = 1; count < 6; count++) begin
+        end_index = dmt_preview_events(wave_next, dmt_wave_length(), -1, 0, EV_BURST, count);
+        if (end_index < 0 || (dmt_peek_burst(BURST_END) != END_BY_PAYLOAD) == false_end) break;
+        end_index = -1;
+      end
+      if (end_index < 0) begin
+        fail("the stimulus does not end the detection it was made for");
+        feed_rest();
+        continue;
+      end
+      detects = count_detects;
+      bursts = count_bursts;
+      falses = count_false;
+      fork
+        feed_rest();
+        begin
+          if (segment < 2 && detect_index >= 0 && detect_index < end_index) begin
+            accepted_cycle(detect_index, accepted);
+            counter_pair(ADDR_DETECTS, "DETECTS", accepted + MODEL_DELAY, segment, detects);
+            pairs++;
+          end
+          // aimed from 10 samples before the last, at one sample a clock
+          accepted_cycle(end_index - 10, accepted);
+          accepted += 10;
+          if (end_delay[false_end] < 0) begin
+            while (dut.ctrl_state != STATE_SEARCH) @(negedge clk);
+            end_delay[false_end] = cycle - 1 - accepted;
+            kind = false_end ? "false detection" : "burst";
+            $display("STATUS returns to SEARCH %0d cycles after the last sample of a %s",
+                     end_delay[false_end], kind);
+          end else if (false_end) begin
+            counter_pair(ADDR_FALSE_DETECTS, "FALSE_DETECTS", accepted + end_delay[1], segment - 4,
+                         falses);
+            pairs++;
+          end else begin
+            counter_pair(ADDR_BURSTS, "BURSTS", accepted + end_delay[0], segment - 1, bursts);
+            pairs++;
+          end
+        end
+      join
+    end
+    settle();
+    apb_write(ADDR_THRESH, THRESH_DEFAULT);
+    if (pairs != 6) fail($sformatf("%0d of 6 counter reads were made", pairs));
+    finish_test();
+  endtask
+
+  // a burst of 4 symbols close behind another, while the first one's preamble is still in the
+  // detector's sum
+  task automatic test_short_gap();
+    int gaps[3] = '{50, 150, 300};
+    int base;
+    int last_chip;
+    int bursts_before;
+    int payload_ends;
+    string verdict;
+    logic [APB_DATA_W-1:0] design_before;
+    logic [APB_DATA_W-1:0] design_after;
+    configure(4, 0);
+    enable();
+    foreach (gaps[t]) begin
+      settle();
+      base = wave_next;
+      add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.125, 4, 300, 0);
+      add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.125, 4, gaps[t], 40);
+      last_chip = dmt_wave_length() - 40;
+      add_noise(0.051, 2500);
+      verdict = preview_verdict(base, last_chip, payload_ends);
+      bursts_before = count_bursts;
+      apb_read(ADDR_BURSTS, design_before);
+      feed_rest();
+      settle();
+      apb_read(ADDR_BURSTS, design_after);
+      expect_equal("bursts of the trial", count_bursts - bursts_before, payload_ends);
+      expect_equal("BURSTS of the trial", longint'(design_after - design_before), payload_ends);
+      $display("RESULT short_gap: second burst %0d samples after the first %s, %0d bursts in the model and %0d in BURSTS",
+               gaps[t], verdict, count_bursts - bursts_before, design_after - design_before);
     end
     finish_test();
   endtask
