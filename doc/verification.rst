@@ -939,6 +939,21 @@ seed.
        gives such a detection. The weak burst's outcome (received, taken
        with its marker late, or lost) is read from a copy of the model and
        reported. BURSTS must count the model's bursts of each trial.
+   * - ``counter_load``
+     - Three bursts of 4 symbols, then noise at THRESH = 700. The first
+       burst and the first false detection give the cycle in which STATUS
+       returns to SEARCH, counted from the accept of the sample that ends
+       them. DETECTS is read in the cycle of a detection and 2 cycles later,
+       and 1 cycle before and 1 after it, and so are BURSTS and
+       FALSE_DETECTS around the end of a burst and of a false detection.
+       The reads up to the event's cycle must return the old count, the
+       reads after it the count plus one.
+   * - ``short_gap``
+     - Three trials of two bursts of 4 symbols at the same level, the second
+       50, 150 or 300 samples after the first one's last chip, with noise
+       after them. The second burst's outcome is read from a copy of the
+       model and reported, and BURSTS must count the model's bursts of each
+       trial.
 
 Each test has a cycle watchdog that ends it as a failure.
 
@@ -951,8 +966,9 @@ Results
    * - Run
      - Result
    * - ``make test-demod-top`` (SEED = 7)
-     - 17 of 17 passed in 15 s with one job, the build apart. ``random``: 2,788 repetitions and symbols, 26
-       detections and 2,079 beats compared, each beat at exactly T_in + 57.
+     - 19 of 19 passed in 16 s with one job, the build apart. ``random``:
+       2,788 repetitions and symbols, 26 detections and 2,079 beats
+       compared, each beat at exactly T_in + 57.
        ``backpressure``: 3 overflows and 2 stand-ins, 65 beats at exactly
        T_in + 57 with the buffer empty and 4 later behind pending beats.
        ``requests``: 5,978 STATUS reads, 2 of them in a cycle in which the
@@ -961,21 +977,24 @@ Results
        and the burst after them received. ``status_load``: STATUS changes
        to PAYLOAD, and the four burst status registers are loaded, 23 cycles
        after the accept of the sample that completes the marker.
+       ``counter_load``: STATUS returns to SEARCH 10 cycles after the accept
+       of the sample that ends a burst or a false detection.
        ``long_bursts``: 2,071 repetitions and symbols and 2,016 beats
        compared in 268,735 cycles. Shortest symbol 127 cycles at one sample a
        clock.
-   * - ``make test-demod-sweep`` (seeds 1 to 20, 17 tests each)
-     - 338 of 340 passed, 0 failed, 2 listed known issues (``strong_step``
-       on seeds 11 and 15), 4 minutes 19 s on one job. The 340 runs
-       compared 175,441 repetitions and symbols, 2,473 detections and
-       118,092 beats (40 stand-ins). 117,332 beats were valid at exactly
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 19 tests each)
+     - 378 of 380 passed, 0 failed, 2 listed known issues (``strong_step``
+       on seeds 11 and 15), 5 minutes 12 s on one job. The 380 runs
+       compared 184,576 repetitions and symbols, 2,943 detections and
+       118,808 beats (40 stand-ins). 118,048 beats were valid at exactly
        T_in + 57 with the buffer empty, and 80 behind pending beats, none
        early.
    * - The same, tests ``thresh``, ``status_load``, ``long_bursts``,
-       ``extremes`` and ``late_detect`` (seeds 1 to 20)
-     - 100 of 100 passed. CPU time a run: ``thresh`` 0.4 s, ``status_load``
+       ``extremes``, ``late_detect``, ``counter_load`` and ``short_gap``
+       (seeds 1 to 20)
+     - 140 of 140 passed. Run time a test and seed: ``thresh`` 0.4 s, ``status_load``
        0.4 s, ``long_bursts`` 2.5 s, ``extremes`` 0.6 s, ``late_detect``
-       1.0 s.
+       1.0 s, ``counter_load`` 0.3 s, ``short_gap`` 0.4 s.
 
 Two tests found faults of the design, which are fixed and now pass on every
 seed of the sweep. In ``enable_at_end``, a write that set ENABLE in the
@@ -1008,6 +1027,17 @@ Weak bursts from 400 samples after the late detection were received on every
 seed. The model and the design agree on every record, so these are figures
 of the algorithm.
 
+Bursts of 4 symbols were followed by a false detection 124 or 125 samples
+after their last chip (``counter_load``, the first two bursts on every seed).
+The marker and payload of such a burst take six repetitions, so the
+detector's sum over K_det = 8 repetitions still holds two of its preamble
+repetitions then. That this causes the detection is inferred and has not
+been checked. In ``short_gap`` a second burst 150 samples after the first was
+taken with its marker 1 to 13 repetitions late on every seed, and one 50
+samples after it 2 to 14 repetitions late on 18 seeds and lost on the other
+two. At 300 samples it was received on every seed. The model and the design
+agree on these as well.
+
 In ``extremes`` the burst was received on every seed at (R, K_det, P, K_a) =
 (13, 1, 1, 1), (63, 15, 15, 15) and (27, 15, 1, 1), and with all gains 0 or
 at their smallest nonzero value. At (41, 1, 15, 15) it was received on 10 of
@@ -1023,5 +1053,5 @@ The counters at 2^32 have no top-level test. They are read-only, reset to
 zero and count only their events, and even at K_det = P = K_a = 1 a false
 detection occupies the block for 642 samples or more (``extremes``), so
 2^32 counts need more than 2.7e12 cycles, most of a year of this testbench
-at about 1e5 cycles a second. The chain with the gf64 decoder has its own testbench
-(see Chain test).
+at about 1e5 cycles a second. The chain with the gf64 decoder has its own
+testbench (see Chain test).
