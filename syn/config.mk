@@ -31,9 +31,11 @@ export PDN_TCL = $(syn_dir)pdn.tcl
 
 # The input buffer of gf64 is nine tenths macro area, with pins along the long
 # edges of 48 macros. At 55 percent and a 20 um halo the channels between them
-# overflowed in global routing.
+# overflowed in global routing. At 30 percent the block routed once, and
+# overflowed again, near its ports, after the code slots grew by the recovery
+# offset.
 ifeq ($(DESIGN_NAME),fk_ingest)
-  export CORE_UTILIZATION = 30
+  export CORE_UTILIZATION = 25
   export MACRO_PLACE_HALO = 40 40
 endif
 
