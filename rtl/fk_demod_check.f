@@ -7,3 +7,5 @@ rtl/check/fk_dm_corr_check.sv
 rtl/check/fk_dm_decide_check.sv
 rtl/check/fk_dm_out_check.sv
 rtl/check/fk_demod_check.sv
+rtl/check/fk_demod_cover.sv
+rtl/check/fk_dm_decide_cover.sv
