@@ -23,6 +23,12 @@ DEMOD_TB_VLT := $(DEMOD_TB_ROOT)/lint/verilator.vlt
 DEMOD_TB_BIN := $(DEMOD_TB_BUILD)/obj/Vfk_demod_tb
 DEMOD_TB_RUN_ARGS = +verilator+seed+$(DEMOD_TB_SEED) +verilator+rand+reset+2
 
+# line, branch and cover property points, as in the decoder's testbench; each run writes
+# its data beside its log
+DEMOD_TB_COVERAGE_FLAGS := --coverage-line --coverage-user $(DEMOD_TB_ROOT)/dv/coverage/coverage.vlt
+DEMOD_TB_COVERAGE_SRC := $(addprefix $(DEMOD_TB_ROOT)/dv/coverage/,fk_demod_cov_file.sv \
+	fk_cov_file.cpp)
+
 .PHONY: test-demod-top test-demod-sweep lint-demod
 
 # the shim includes the model's source, so the model is not linked again
@@ -31,13 +37,13 @@ $(DEMOD_TB_BUILD)/dpi.o: $(DEMOD_TB_ROOT)/dv/tb/fk_demod_dpi.c $(DEMOD_TB_MODEL)
 	$(DEMOD_TB_CC) $(DEMOD_TB_CFLAGS) -I$(DEMOD_TB_ROOT)/model -c $< -o $@
 
 $(DEMOD_TB_BIN): $(DEMOD_TB_FILES) $(DEMOD_TB_CHECKS) $(DEMOD_TB_SOURCES) $(DEMOD_TB_BUILD)/dpi.o \
-		$(DEMOD_TB_VLT)
+		$(DEMOD_TB_VLT) $(DEMOD_TB_COVERAGE_SRC) $(DEMOD_TB_ROOT)/dv/coverage/coverage.vlt
 	@mkdir -p $(@D)
 	$(DEMOD_TB_VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal \
 		-j $(DEMOD_TB_JOBS) --x-assign unique --x-initial unique --top-module fk_demod_tb \
 		-I$(DEMOD_TB_ROOT)/dv/tb -Mdir $(@D) -o Vfk_demod_tb -LDFLAGS -lm $(DEMOD_TB_VLT) \
-		$(DEMOD_TB_FILES) $(DEMOD_TB_CHECKS) $(DEMOD_TB_ROOT)/dv/tb/fk_demod_tb.sv \
-		$(DEMOD_TB_BUILD)/dpi.o
+		$(DEMOD_TB_COVERAGE_FLAGS) $(DEMOD_TB_FILES) $(DEMOD_TB_CHECKS) \
+		$(DEMOD_TB_ROOT)/dv/tb/fk_demod_tb.sv $(DEMOD_TB_COVERAGE_SRC) $(DEMOD_TB_BUILD)/dpi.o
 
 # one simulation a test; a list line marked known: prints its failure without failing the target
 test-demod-top: lint-demod $(DEMOD_TB_BIN)
