@@ -119,11 +119,13 @@ tb-codes:
 	$(PYTHON) model/mkcode.py --q 64 --cols 9 --rows 4 --seed 4 -o $(TB_CASES)/gf64/mid.json
 	$(PYTHON) model/mkcode.py --q 64 --cols 9 --rows 3 --seed 5 -o $(TB_CASES)/gf64/mid2.json
 
-# coverage of both builds from the data of their last test runs, which must be newer
-# than the binaries
+# coverage of both decoder builds and of the demodulator from the data of their last
+# test runs, which must be newer than the binaries; the demodulator's come from
+# test-demod-top and test-demod-sweep
 COV_DIR := $(BUILD)/coverage
 COV_VARIANTS := gf32 gf64
 cov_build = $(1):$(BUILD)/tb/$(1):$(CN_BUILD)/$(1):$(TB_CASES)/tests_$(1).txt
+COV_DEMOD = demod:$(DEMOD_TB_BUILD):$(DEMOD_TB_LIST)
 
 .PHONY: coverage
 
@@ -132,4 +134,5 @@ coverage:
 	$(PYTHON) dv/coverage/coverage.py --out $(COV_DIR) --exclusions dv/coverage/exclusions.txt \
 	  --points dv/coverage/cover_points.txt \
 	  $(foreach v,$(COV_VARIANTS),--build $(call cov_build,$(v))) \
+	  --demod $(COV_DEMOD) --sweep-seeds "$(DEMOD_SWEEP_SEEDS)" \
 	  2>&1 | tee $(COV_DIR)/report.txt

@@ -158,6 +158,59 @@ def build_data(spec):
     return [os.path.join(logs, entry) for entry in current] + [cn_data]
 
 
+def list_tests(test_list):
+    """Names of the list's tests, each with whether it is a listed known issue."""
+    tests = []
+    with open(test_list, encoding="utf-8") as listing:
+        for text in listing:
+            text = text.split("#", 1)[0]
+            test = text.split("known:", 1)[0].split()[:1]
+            if test:
+                tests.append((test[0], "known:" in text))
+    return tests
+
+
+def run_data(name, folder, stamp, tests, binary, missing):
+    """Coverage files of one folder of runs that are newer than the binary. A run that
+    fails ends before it writes its data, so a listed known issue may have none, and is
+    counted in missing; every other test must have data."""
+    entries = sorted(os.listdir(folder)) if os.path.isdir(folder) else []
+    current = [entry for entry in entries if entry.endswith(".dat")
+               and os.path.getmtime(os.path.join(folder, entry)) >= stamp]
+    for test, known in tests:
+        if any(entry == f"{test}.dat" or entry.startswith(f"{test}_") for entry in current):
+            continue
+        if not known:
+            raise Failure(f"{name}: no coverage data of test {test} in {folder} "
+                          f"newer than {binary}")
+        missing.append(f"{test} in {folder}")
+    stale = sum(entry.endswith(".dat") for entry in entries) - len(current)
+    return [os.path.join(folder, entry) for entry in current], stale
+
+
+def demod_data(spec, seeds):
+    """Coverage files of the demodulator: every test of the list from the top-level run
+    and from the run of each seed of the sweep."""
+    name, tb_dir, test_list = spec.split(":")
+    binary = os.path.join(tb_dir, "obj", "Vfk_demod_tb")
+    if not os.path.isfile(binary):
+        raise Failure(f"{name}: no testbench binary {binary}")
+    stamp = os.path.getmtime(binary)
+    tests = list_tests(test_list)
+    missing = []
+    files, stale = run_data(name, os.path.join(tb_dir, "logs"), stamp, tests, binary, missing)
+    for seed in seeds:
+        more, older = run_data(name, os.path.join(tb_dir, "sweep", seed), stamp, tests, binary,
+                               missing)
+        files += more
+        stale += older
+    print(f"{name}: {len(files)} runs, the top-level run and {len(seeds)} sweep seeds"
+          + (f", {stale} older data files ignored" if stale else ""))
+    for entry in missing:
+        print(f"{name}: no data of the known issue {entry}, whose run failed")
+    return files
+
+
 def split_points(points, exclusions):
     """Points of the design's files, one a source position over all instances,
     and the hits of each cover property."""
@@ -188,51 +241,98 @@ def split_points(points, exclusions):
     return list(design.values()), cover
 
 
+def design_figures(name, files, exclusions, out, failures):
+    """Design points of one build over all its runs, and the hits of its cover points."""
+    raw = os.path.join(out, f"{name}-raw.dat")
+    run("verilator_coverage", "--write", raw, *files)
+    points = read_points(raw)
+    design, hits = split_points(points, exclusions)
+    design_file = os.path.join(out, f"{name}.dat")
+    write_points(design_file, design)
+    check(name, summary(design_file), failures)
+    sources = {os.path.normpath(os.path.relpath(fields["f"]) if os.path.isabs(fields["f"])
+                                else fields["f"]) for fields, _ in points}
+    return design_file, hits, sources
+
+
+def annotate(out, name, design_files):
+    folder = os.path.join(out, name)
+    run("verilator_coverage", "--annotate", folder, "--annotate-all", "--annotate-min", "1",
+        *design_files)
+    print(f"annotated sources in {folder}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True)
-    parser.add_argument("--build", action="append", required=True,
-                        help="name:top_dir:cn_dir:test_list")
+    parser.add_argument("--build", action="append", default=[],
+                        help="name:top_dir:cn_dir:test_list, a decoder build")
+    parser.add_argument("--demod", help="name:tb_dir:test_list, the demodulator")
+    parser.add_argument("--sweep-seeds", default="",
+                        help="seeds of the demodulator's sweep, each with its own folder")
+    parser.add_argument("--partial", action="store_true",
+                        help="accept a run without every build that the lists name")
     args = parser.parse_args()
+    if not args.build and not args.demod:
+        raise Failure("no build given")
 
     failures = []
     os.makedirs(args.out, exist_ok=True)
     exclusions = read_exclusions(args.exclusions)
     cover_list = read_cover_list(args.points)
-
-    # each build's design points, then the two merged
-    design_files = []
     hits = {}
-    for spec in args.build:
-        name = spec.split(":")[0]
-        raw = os.path.join(args.out, f"{name}-raw.dat")
-        run("verilator_coverage", "--write", raw, *build_data(spec))
-        design, hits[name] = split_points(read_points(raw), exclusions)
-        design_files.append(os.path.join(args.out, f"{name}.dat"))
-        write_points(design_files[-1], design)
-        check(name, summary(design_files[-1]), failures)
-    merged = os.path.join(args.out, "merged.dat")
-    run("verilator_coverage", "--write", merged, *design_files)
-    check("merged", summary(merged), failures)
-    annotated = os.path.join(args.out, "annotated")
-    run("verilator_coverage", "--annotate", annotated, "--annotate-all", "--annotate-min", "1",
-        merged)
-    print(f"annotated sources in {annotated}")
+    seen_files = set()
 
-    # exclusions
+    # decoder: each build's design points, then the two merged
+    if args.build:
+        print("decoder")
+        design_files = []
+        for spec in args.build:
+            name = spec.split(":")[0]
+            design_file, hits[name], files = design_figures(name, build_data(spec), exclusions,
+                                                            args.out, failures)
+            design_files.append(design_file)
+            seen_files |= files
+        merged = os.path.join(args.out, "merged.dat")
+        run("verilator_coverage", "--write", merged, *design_files)
+        check("merged", summary(merged), failures)
+        annotate(args.out, "annotated", [merged])
+
+    # demodulator: its RTL and the shared modules it uses
+    if args.demod:
+        print("\ndemodulator")
+        name = args.demod.split(":")[0]
+        design_file, hits[name], files = design_figures(
+            name, demod_data(args.demod, args.sweep_seeds.split()), exclusions, args.out,
+            failures)
+        seen_files |= files
+        annotate(args.out, f"annotated-{name}", [design_file])
+
+    # exclusions; in a partial run, those of a file that no build read are not checked
+    unchecked = 0
     for entry in exclusions:
         if entry["used"] == 0:
-            failures.append(f"{entry['where']}: exclusion matches no point")
+            if args.partial and entry["file"] not in seen_files:
+                unchecked += 1
+            else:
+                failures.append(f"{entry['where']}: exclusion matches no point")
     print(f"\n{len(exclusions)} exclusions, "
-          f"{sum(entry['used'] for entry in exclusions)} points excluded")
+          f"{sum(entry['used'] for entry in exclusions)} points excluded"
+          + (f", {unchecked} not checked, their files are in no build read" if unchecked else ""))
 
     # cover points
-    print("\ncover points: " + " ".join(f"{name:>8s}" for name in hits) + "    merged")
+    print("\ncover points: " + " ".join(f"{name:>8s}" for name in hits) + "     total")
     for point in sorted(set().union(*hits.values()) - set(cover_list)):
         failures.append(f"cover point {point} is not in {args.points}")
+    not_read = 0
     for point, (builds, gap) in cover_list.items():
+        if not set(builds) & set(hits):
+            if not args.partial:
+                failures.append(f"cover point {point}: no build of {','.join(builds)} was read")
+            not_read += 1
+            continue
         counts = []
         for name in hits:
             if name not in builds:
@@ -251,11 +351,14 @@ def main():
             note = "  MISSED"
         print(f"  {point:48s} " + " ".join(f"{count:>8s}" for count in counts)
               + f" {total:9d}{note}")
+    if not_read:
+        print(f"  {not_read} points of builds not read")
 
+    partial = " (partial run: " + ", ".join(sorted(hits)) + " only)" if args.partial else ""
     if failures:
-        print("\ncoverage: FAIL\n" + "\n".join(f"  {failure}" for failure in failures))
+        print(f"\ncoverage: FAIL{partial}\n" + "\n".join(f"  {failure}" for failure in failures))
         return 1
-    print("\ncoverage: pass")
+    print(f"\ncoverage: pass{partial}")
     return 0
 
 
