@@ -764,6 +764,14 @@
         watchdog_cycles = 20_000;
         test_power_up();
       end
+      "marker_timeout": begin
+        watchdog_cycles = 80_000;
+        test_marker_timeout();
+      end
+      "full_scale": begin
+        watchdog_cycles = 60_000;
+        test_full_scale();
+      end
       default: $fatal(1, "fk_demod_tb: no test %s", test_name);
     endcase
   end
@@ -776,3 +784,27 @@
       default: m_axis_tready <= 1'b0;
     endcase
   end
+
+  // a preamble of 63 repetitions against PRE_REPS = 32, so that the marker search times out
+  task automatic test_marker_timeout();
+    configure(63, 0);
+    apb_write(ADDR_PRE_REPS, 32'd63);
+    enable();
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.125, 63, 300, 40);
+    apb_write(ADDR_PRE_REPS, 32'd32);
+    add_noise(0.125, 3000);
+    feed_rest();
+    expect_at_least("false detections", count_false, 1);
+    finish_test();
+  endtask
+
+  // bursts at and near full scale, clipped at the input
+  task automatic test_full_scale();
+    configure(63, 1);
+    enable();
+    add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 1.0, 63, 300, 0);
+    add_burst(20.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.5, 63, 500, 40);
+    feed_rest();
+    expect_at_least("detections", count_detects, 2);
+    finish_test();
+  endtask
