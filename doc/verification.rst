@@ -942,3 +942,83 @@ are loaded, bursts of 1,008 symbols, repetition counts and gains other
 than the defaults in a burst (except P = 5 in ``requests``), and the counters
 at 2^32. The chain with the gf64 decoder has its own testbench (see Chain
 test).
+
+Coverage
+~~~~~~~~
+
+The demodulator's testbench is compiled with the same line, branch and cover
+property points as the decoder's (see Coverage), so every run of ``make
+test-demod-top`` and ``make test-demod-sweep`` writes its data beside its log,
+in ``build/demod_tb/logs/`` and ``build/demod_tb/sweep/<seed>/``. ``make
+coverage`` reads the data of every test of the list from the top-level run and
+from each seed of ``DEMOD_SWEEP_SEEDS``, each newer than the binary, and
+reports the demodulator apart from the two decoder builds. A run that fails
+ends before it writes its data, so a listed known issue that failed is named
+in the report and left out. Any other test without data fails the target. The
+unit testbenches in ``dv/unit/dm/`` are not counted.
+
+The files counted are ``rtl/fk_demod.sv``, the units ``rtl/fk_dm_*.sv`` and
+the shared modules that the block uses: the reset synchronizer, the RAM
+wrapper and the event counter. Line and branch figures must each reach 90 %.
+The demodulator's exclusions are of three kinds: the carrier unit's constant
+function ``make_cos_table``, which runs at elaboration only, the RAM
+wrapper's collision model, which exists in simulation only and which the
+output buffer never meets because it reads only slots whose write has ended,
+and the write case of ``fk_dm_regs`` for a select that is not writable,
+because a write to a read-only or unmapped word is refused in its setup phase.
+The annotated sources are written to ``build/coverage/annotated-demod/``.
+
+The cover points are ``cover property`` statements in
+``rtl/check/fk_demod_cover.sv``, bound to ``fk_demod``, and
+``rtl/check/fk_dm_decide_cover.sv``, bound to the decision unit, both listed
+in ``rtl/fk_demod_check.f``. The first sees the ports and the unit interfaces
+of the top level. It decides the refusals from the APB port and from copies of
+CTRL.ENABLE and the four repetition registers that it keeps from the writes
+taken, and a refusal point is hit only by a write that breaks that rule alone.
+The second sees the register that selects the job of the shared CORDIC.
+
+.. list-table:: Demodulator cover points
+   :header-rows: 1
+
+   * - Points
+     - Case
+   * - ``c_state_<state>``
+     - Each of the seven control states.
+   * - ``c_<state>_to_<state>``
+     - Each transition of the control: IDLE to SEARCH, SEARCH to IDLE and to
+       ACQUIRE, the steps from ACQUIRE to PAYLOAD, and the ends of a burst
+       from ESTIMATE, MARKER and PAYLOAD, to SEARCH with ENABLE set and to
+       IDLE with it clear.
+   * - ``c_false_signal_test``, ``c_false_timeout``
+     - A detection ended by a failed signal test and by the marker time-out.
+   * - ``c_overflow_first``, ``c_overflow_mid_burst``, ``c_overflow_last``
+     - Output overflow on symbol 0 (the burst is lost whole), on a symbol
+       between the first and the last, and on the last symbol.
+   * - ``c_interpolator_skip``, ``c_interpolator_repeat``
+     - Strobes of consecutive chips of a burst three filtered samples apart,
+       where the interpolator skips a sample, and one sample apart, where it
+       repeats one.
+   * - ``c_refuse_<rule>``
+     - A write refused by each rule of the interface chapter: unmapped word,
+       read-only register, strobes not all set, reserved bit set, BURST_SYMS of
+       0 and above 1,008, DET_REPS, PULL_REPS and AMP_REPS of 0, the sum rule
+       on a write to each of the four repetition registers, DET_REPS while
+       ENABLE is set, and ENABLE set while a burst runs on.
+   * - ``c_job_<job>``, ``c_<job>_to_<job>``
+     - Each CORDIC job (none, the sum S, the peak correlation, the phase error,
+       Z) and each change between them.
+
+Two transitions are listed as gaps in ``dv/coverage/cover_points.txt``,
+ESTIMATE to SEARCH and ESTIMATE to IDLE. A burst ends early at a last chip
+after a failed signal test or a marker time-out. The signal test's result
+comes after the last chip of the last ESTIMATE repetition, and the control
+leaves ESTIMATE at the next chip, before any later last chip, whatever the
+gaps in the input stream.
+
+Two tests of the list were written for the points. ``marker_timeout`` makes a
+burst with a preamble of 63 repetitions and then sets PRE_REPS to 32 before
+the detection, so that the marker search ends by the time-out. At least one
+false detection is required. ``full_scale`` sends a burst at full scale
+(level 1) and one at level 1/2 with Ec/N0 +20 dB, clipped at the input, and
+requires two detections. Both compare every record with the model as the other
+tests do.
