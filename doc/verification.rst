@@ -1022,3 +1022,14 @@ false detection is required. ``full_scale`` sends a burst at full scale
 (level 1) and one at level 1/2 with Ec/N0 +20 dB, clipped at the input, and
 requires two detections. Both compare every record with the model as the other
 tests do.
+
+A run of ``make coverage`` on the data of ``make test-demod-top`` (SEED = 7)
+and ``make test-demod-sweep`` (seeds 1 to 20), 14 tests each, read 292 runs.
+The two runs of ``strong_step`` that failed as a listed known issue (seeds 11
+and 15) wrote no data. The demodulator reached 98.6 % of lines (342 of 347)
+and 99.0 % of branches (475 of 480), and every cover point was hit but the two
+gaps. The points left are saturations that no test reached: the clamps of the
+interpolator output, of the timing loop's rate, of the detector's rounded
+correlation and of the derotator's output, and the lower bound of the carrier
+frequency word in the decision unit. Whether they can be reached has not been
+analysed.
