@@ -106,10 +106,12 @@ $(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_syn
 # variant/top, and a unit of the design can be laid out alone by its module
 # name. The router reads syn/config.mk and syn/fk_nbldpc.sdc. The reduced
 # gf64 top is too large for the flow, so its input buffer, VN lane and CN unit
-# are laid out one by one.
-PNR_RUNS ?= gf32/fk_nbldpc gf64/fk_ingest gf64/fk_vn_lane gf64/fk_cn_unit
+# are laid out one by one. The demodulator has no reduced build and is laid
+# out whole, as the variant demod.
+PNR_RUNS ?= gf32/fk_nbldpc gf64/fk_ingest gf64/fk_vn_lane gf64/fk_cn_unit demod/fk_demod
 PNR_INPUTS := syn/config.mk syn/fk_nbldpc.sdc $(wildcard syn/*.tcl) tools/pnr.sh tools/pnr_check.sh
 pnr_variant = $(patsubst %/,%,$(dir $1))
+pnr_list = $(if $(filter demod,$(call pnr_variant,$1)),fk_demod_syn.f,rtl_syn.f)
 
 # gate-level test of the full netlist of each variant
 GLS_VARIANTS ?= gf32 gf64
@@ -133,7 +135,7 @@ gls-all:
 	done; \
 	exit $$status
 
-.PRECIOUS: $(BUILD)/pnr/%/synth/summary.txt
+.PRECIOUS: $(BUILD)/pnr/%/synth/summary.txt $(BUILD)/pnr/demod/%/synth/summary.txt
 
 .SECONDEXPANSION:
 
@@ -143,12 +145,17 @@ $(BUILD)/pnr/%/synth/summary.txt: $$(BUILD)/reduced/$$(call pnr_variant,$$*)/rtl
     $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
 	SYNTH_STAGES=$(@D)/stages $(SYNTH_RUN) $(notdir $*) $< syn/fk_nbldpc_synth.sdc $(@D)
 
+# the demodulator, or a unit of it, from its own list
+$(BUILD)/pnr/demod/%/synth/summary.txt: rtl/fk_demod.f $(RTL_SOURCES) syn/fk_nbldpc.sdc \
+    syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
+	SYNTH_STAGES=$(@D)/stages $(SYNTH_RUN) $* $< syn/fk_nbldpc_synth.sdc $(@D)
+
 $(BUILD)/pnr/%/summary.txt: $(BUILD)/pnr/%/synth/summary.txt $(PNR_INPUTS)
 	$(PNR_RUN) $(notdir $*) $(<D)/$(notdir $*).v syn/config.mk $(@D)
 
 # the routed netlist against the RTL of the synthesis list
 $(BUILD)/pnr/%/equiv/summary.txt: $(BUILD)/pnr/%/summary.txt tools/equiv.sh
-	$(EQUIV_RUN) $(notdir $*) $(BUILD)/pnr/$*/synth/rtl_syn.f \
+	$(EQUIV_RUN) $(notdir $*) $(BUILD)/pnr/$*/synth/$(call pnr_list,$*) \
 	  $(BUILD)/pnr/$*/results/ihp-sg13g2/$(notdir $*)/base/6_final.v $(BUILD)/pnr/$*/synth/stages $(@D) clk
 
 # Reduced builds for layout and gate-level simulation: the variant's package
