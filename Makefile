@@ -145,7 +145,7 @@ $(BUILD)/pnr/%/synth/summary.txt: $$(BUILD)/reduced/$$(call pnr_variant,$$*)/rtl
     $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
 	SYNTH_STAGES=$(@D)/stages $(SYNTH_RUN) $(notdir $*) $< syn/fk_nbldpc_synth.sdc $(@D)
 
-# the demodulator, or a unit of it, from its own list
+# the demodulator from its own list
 $(BUILD)/pnr/demod/%/synth/summary.txt: rtl/fk_demod.f $(RTL_SOURCES) syn/fk_nbldpc.sdc \
     syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
 	SYNTH_STAGES=$(@D)/stages $(SYNTH_RUN) $* $< syn/fk_nbldpc_synth.sdc $(@D)
