@@ -87,7 +87,7 @@ rtlfer: $(TB_BIN)
 
 tb-build: $(TB_BIN)
 
-$(TB_MODEL_LIB): $(TB_MODEL_SRC) model/fk_model.h model/fk_chan.h model/fk_core.h
+$(TB_MODEL_LIB): $(TB_MODEL_SRC) $(wildcard model/*.h)
 	@mkdir -p $(TB_DIR)/model
 	for f in $(TB_MODEL_SRC); do \
 	  gcc -O2 -Wall -Imodel -c $$f -o $(TB_DIR)/model/$$(basename $$f .c).o; \

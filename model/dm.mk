@@ -40,3 +40,7 @@ dmfer: $(DM_FER)
 	@test -f "$(DMFER_CODE)" || { echo "dmfer: no code table $(DMFER_CODE)"; exit 1; }
 	$(DM_FER) --code $(DMFER_CODE) --ebn0 "$(strip $(dmfer_ebn0))" --frames $(dmfer_frames) \
 		--imax $(DMFER_IMAX) --seed $(DMFER_SEED) $(DMFER_ARGS)
+
+# every model program that the tests run, built once before test runs share the folder
+.PHONY: model-build
+model-build: $(MODEL_TEST) $(MODEL_DUMP) $(DM_TEST) $(DM_LIB)

@@ -17,7 +17,7 @@ DEMOD_TB_JOBS ?= 2
 DEMOD_TB_FILES := $(shell sed 's#^#$(DEMOD_TB_ROOT)/#' $(DEMOD_TB_ROOT)/rtl/fk_demod.f)
 DEMOD_TB_CHECKS := $(shell sed 's#^#$(DEMOD_TB_ROOT)/#' $(DEMOD_TB_ROOT)/rtl/fk_demod_check.f)
 DEMOD_TB_MODEL := $(addprefix $(DEMOD_TB_ROOT)/model/,fk_dm_model.c fk_dm_model.h fk_dm_wave.c \
-	fk_dm_wave.h)
+	fk_dm_wave.h fk_mix.h)
 DEMOD_TB_SOURCES := $(addprefix $(DEMOD_TB_ROOT)/dv/tb/,fk_demod_tb.sv fk_demod_tests.svh)
 DEMOD_TB_VLT := $(DEMOD_TB_ROOT)/lint/verilator.vlt
 DEMOD_TB_BIN := $(DEMOD_TB_BUILD)/obj/Vfk_demod_tb
