@@ -219,32 +219,28 @@ compare in S1 and S8 are not among the ten latest paths of either build.
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
-without fill and decap cells. The gf32 top and the gf64 VN lane were laid
-out on the RTL of the VN lane rebuild and the shift modulo Z. Since then the
-event counters have moved, as they were, into a module of their own, and the
-reset synchronizer's port gate has been qualified by the synchronized reset
-level, both outside the VN lane. The gf64 input buffer and CN unit were laid
-out on the release 1.0 RTL, and neither has changed since.
+without fill and decap cells. The decoder's four layouts and both gate-level
+runs below were made on the decoder RTL of this tree, with the recovery offset
+per code slot and the reset synchronizer's level qualification. The input
+buffer, which had routed at 30 % utilization on the release 1.0 RTL,
+overflowed in global routing there on this RTL, and was laid out again at
+25 %, the figure that `syn/config.mk` now gives it. The runs shared the
+machine with other jobs, so their run times are upper figures.
 
 | Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | gf64 VN lane `fk_vn_lane` | gf64 CN unit `fk_cn_unit`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- | --- | --- |
-| Cells (registers), SRAM macros | 342 k (51 k), 4 x 2P 256x32 | 51 k (2.8 k), 48 x 1P 64x64 | 29 k (1.7 k), none | 64 k (3.5 k), none | |
-| Cell area, of which macros; die | 5.46 mm², 0.39 mm²; 3.11 x 3.11 mm | 3.00 mm², 2.42 mm²; 3.06 x 3.06 mm | 0.33 mm²; 0.78 x 0.78 mm | 0.76 mm²; 1.19 x 1.19 mm | |
+| Cells (registers), SRAM macros | 344 k (51 k), 4 x 2P 256x32 | 49 k (2.8 k), 48 x 1P 64x64 | 29 k (1.7 k), none | 64 k (3.5 k), none | |
+| Cell area, of which macros; die | 5.57 mm², 0.39 mm²; 3.11 x 3.11 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.33 mm²; 0.78 x 0.78 mm | 0.76 mm²; 1.19 x 1.19 mm | |
 | Unrouted nets, router violations | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.64 / +3.36 ns | +0.86 / +2.96 ns | +1.88 / +5.08 ns | +2.20 / +3.44 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.23 / +0.10 ns | +0.37 / +0.19 ns | +0.38 / +0.16 ns | +0.32 / +0.16 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +2.68 / +3.75, +7.25 / +1.55 ns | +1.98 / +1.07, +5.24 / +0.64 ns | +7.45 / +0.31, +7.38 / +0.40 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
+| Worst setup slack, slow / fast | +1.71 / +3.37 ns | +0.77 / +2.74 ns | +1.58 / +4.98 ns | +2.20 / +3.44 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.24 / +0.12 ns | +0.29 / +0.13 ns | +0.38 / +0.16 ns | +0.32 / +0.16 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +2.95 / +0.92, +7.36 / +0.38 ns | +1.58 / +1.23, +5.00 / +0.70 ns | +7.41 / +0.34, +7.36 / +0.42 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
 | Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, 4 macros at their pins | proved, 15,160 compare points, 48 macros at their pins | proved, 774 compare points | proved, 234 compare points | proved |
-| Flow run time, largest step's memory | 12 minutes, 3.0 GB | 7 minutes, 1.5 GB | 2 minutes, 0.5 GB | 4 minutes, 0.7 GB | |
+| Flow run time, largest step's memory | 23 minutes, 3.0 GB | 14 minutes, 1.6 GB | 3 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
 
-The whole of `make pnr PNR_CORES=3` on the release 1.0 RTL, with the two
-gf64 units and the full gf64 synthesis already built, took 56 minutes, with a
-peak of 6.5 GB. The two layouts on the current RTL were run alone with the
-same settings.
-
-| Figure (`make gls`, SEED = 11, release 1.0 RTL) | gf32, full netlist (2.08 M cells) | gf64, full netlist (3.04 M cells) | Target |
+| Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.12 M cells) | gf64, full netlist (3.03 M cells) | Target |
 | --- | --- | --- | --- |
-| Test `smoke` on the synthesized netlist, started from X | passed, 3,810 cycles | passed, 7,248 cycles, 107 s with a 62 s compile, 6.2 GB | one top-level test |
+| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles, 52 s with a 37 s compile, 4.3 GB | passed, 7,256 cycles, 77 s with a 52 s compile, 6.2 GB | one top-level test |
 | Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | 5 edges in reset and 4 after release, all known | all known |
 
 | Figure | gf32 | gf64 | Target |
@@ -321,12 +317,6 @@ Decoder:
 - Before the tool's repair the netlists miss by 2.04 ns (gf32) and 1.64 ns
   (gf64), both on the VN lane's S2. These are logic paths, not pure fan-out
   nets.
-- The layouts and the gate-level runs of `make pnr` and `make gls` were not
-  made on this release's tree: the gf32 top and the gf64 VN lane were laid
-  out on the RTL of the VN lane rebuild, the gf64 input buffer and CN unit and
-  both gate-level runs on the release 1.0 RTL. The recovery offset, the reset
-  synchronizer's level qualification and the gated output valid have been
-  synthesized but not laid out.
 - No test has two frames with different nonzero recovery offsets in the
   pipeline together; the test `switch` interleaves an offset of 2 with 0 on
   gf32.
@@ -338,17 +328,18 @@ Decoder:
   top, and the gf64 input buffer, VN lane and CN unit one by one. The full
   builds are not laid out, and the reduced gf64 CN unit has 4 inputs where
   the full one has 16 (a layout of the 16-input unit met once outside
-  `make pnr`, at 40 % utilization). The gate-level runs were made on the
-  release 1.0 RTL, before the VN lane and update rebuild, and were not
-  repeated. The layout checks are the router's own. The PDK's DRC
+  `make pnr`, at 40 % utilization). The layout checks are the router's own. The PDK's DRC
   and LVS decks have not been run on the GDS.
 - The gf64 input buffer met setup only once repair was told to aim 0.3 ns
   past the clock (`SETUP_SLACK_MARGIN` in `syn/config.mk`). Before that it
   missed by 0.25 ns on the multiplier lookup of the metric store's W1 stage,
-  over the long wires of its 3 mm die.
-- Hold at the fast corner is +0.10 ns on the gf32 top (a CN store macro's
-  address pin) and +0.16 ns on the gf64 VN lane and CN unit,
-  positive but under the 0.2 ns that repair aims for.
+  over the long wires of its 3 mm die. Its routing has little room too: at
+  30 % utilization it routed on the release 1.0 RTL and overflowed near its
+  ports on this tree, whose code slots are three bits wider a slot, so it is
+  now laid out at 25 %.
+- Hold at the fast corner is +0.12 ns on the gf32 top (a CN store macro's
+  data pin), +0.13 ns on the gf64 input buffer and +0.16 ns on the gf64 VN
+  lane and CN unit, positive but under the 0.2 ns that repair aims for.
 - The equivalence check proves each routed netlist, but a gate changed deep
   in the CN unit of a copy of the gf32 netlist ended as no answer (exit 2)
   after 30 to 40 minutes, not as a difference with a trace.
