@@ -622,3 +622,56 @@ after it.
      - Serious
      - The gf64 tables keep c = 0, and gf64's error-rate miss is listed.
      - ``make dm-model-test``, 36 passed.
+   * - 38
+     - In the demodulator's netlist started from X, ``m_axis_tlast`` and
+       ``m_axis_tuser`` were unknown on every edge from the first in reset
+       to the first beat, because the output register that holds them had
+       no reset. ``m_axis_tvalid`` was low, but in a chained gate-level run
+       the unknowns reach the decoder's stream.
+     - Minor
+     - Both are reset with the output valid and loaded in its block.
+     - ``make gls-dm``: control outputs known at 4 edges in reset and 7
+       after release.
+   * - 39
+     - After a strong burst followed by noise the detector fires 406 to 995
+       samples later, and the block is busy for about 2,200 samples until
+       the signal test rejects the detection. A weak burst starting 100
+       samples after that detection is found 17 repetitions into its
+       preamble on seed 3, its marker passes while the block is still in
+       ESTIMATE, and two negative payload repetitions are taken for the
+       marker: the marker is 1 to 14 repetitions late on 19 seeds and the
+       burst is lost on one. The model does the same.
+     - Serious
+     - Not fixed. A marker test that looks one repetition ahead, or one
+       that runs through ESTIMATE, would be needed. Listed as a known issue.
+     - ``make test-demod-sweep``, test ``late_detect``, seeds 1 to 20: the
+       design equal to the model on every record, bursts from 400 samples
+       after the detection received on every seed.
+   * - 40
+     - A burst of 4 symbols is followed by a false detection 124 or 125
+       samples after its last chip, and a second burst 50 to 150 samples
+       after the first takes its marker 1 to 14 repetitions late, or is
+       lost. The model does the same.
+     - Serious
+     - Not fixed, as row 39. Listed as a known issue.
+     - ``make test-demod-sweep``, test ``short_gap``: late on 38 of 40 runs
+       at 50 and 150 samples, lost on 2, received on all 20 at 300 samples.
+   * - 41
+     - At K_det = 1 and the default THRESH the detector can fire inside the
+       first preamble repetition. The signal test then fails, and the false
+       detection lasts past most of the preamble, so the burst is lost. The
+       model does the same.
+     - Minor
+     - Not fixed. The interface gives no threshold for each K_det. Listed
+       as a known issue.
+     - ``make test-demod-sweep``, test ``extremes``: at (R, K_det, P, K_a)
+       = (41, 1, 15, 15) the burst was received on 10 of 20 seeds.
+   * - 42
+     - The gf64 input buffer, laid out at 30 % utilization, overflowed in
+       global routing near its ports once the code slots grew by the
+       recovery offset.
+     - Minor
+     - ``syn/config.mk`` lays it out at 25 %.
+     - ``make pnr``: the input buffer routed with no violation, setup
+       +0.77 ns and hold +0.13 ns at the worst corners, and its routed
+       netlist proved equal to its RTL.
