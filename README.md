@@ -397,20 +397,33 @@ Burst demodulator:
 - A +10 dB burst 300 samples after one 12 dB stronger can be detected one to
   2.4 repetitions into its preamble, fail the signal test and be lost, in the
   model as in the RTL (test `strong_step`, seeds 11 and 15 of the sweep, a
-  listed known issue). The cause has not been analysed. After a strong burst
-  followed by noise the detector can also fire 700 to 1,000 samples later,
-  and the block is then busy for about 2,200 samples until the signal test
-  rejects it; whether a burst arriving then is lost has not been tried.
+  listed known issue). The cause has not been analysed.
+- After a strong burst followed by noise the detector fires again 406 to 995
+  samples later, and the block is then busy for about 2,200 samples until the
+  signal test rejects it. A burst starting 100 samples after that detection
+  takes its marker 1 to 14 repetitions late (19 of 20 seeds) or is lost (1),
+  and from 400 samples on it is received (test `late_detect`). A burst of 4
+  symbols is followed by a false detection 124 or 125 samples after its end,
+  and a second burst 50 to 150 samples later takes its marker late (38 of 40
+  runs) or is lost (2); at 300 samples it is received (test `short_gap`).
+  The model does the same in every case, so these are the algorithm's, and
+  they break design-review row DM1 (rows 39 and 40). A marker test that looks
+  one repetition ahead, or runs through ESTIMATE, has not been built.
+- At K_det = 1 and the default THRESH the detector can fire inside the first
+  preamble repetition, the signal test fails, and the false detection lasts
+  past most of the preamble, so the burst is lost (test `extremes`, 10 of 20
+  seeds, in the model as in the RTL). The interface gives no threshold for
+  each K_det.
 - The chain test runs two or three bursts a test and the full code once, so
   it shows that the RTL matches the models and not a rate. It does not cover
   the demodulator's overflow and truncation or its register rules (the
   top-level tests do), and its bursts back to back are 6 to 7 chips apart
   rather than with no gap at all.
-- The top-level tests do not cover THRESH written while the detector runs,
-  a status register read in the cycle it is loaded, bursts of 1,008 symbols,
-  repetition counts and gains other than the defaults in a burst (but
-  P = 5), or the counters at 2^32. DM4 is checked through symbol spacing and
-  the cycle of each symbol's results, not by each unit's busy cycles.
+- The counters at 2^32 have no top-level test: they can be neither written
+  nor preset, and at 642 samples or more a detection the wrap takes over
+  2.7e12 cycles. DM4 is checked through symbol spacing and the cycle of each
+  symbol's results, not by each unit's busy cycles. OVERFLOWS is not read in
+  the cycle it counts, and THRESH = 0 and BURST_SYMS = 1 have no burst.
 - No layout, gate-level run or line and branch coverage of the demodulator
   has been made. Its synthesis keeps the 1 ns margin, with +0.28 ns beyond
   it on the argmax row select, and like the decoder builds it gives the
