@@ -97,13 +97,6 @@ module fk_chain_tb;
   localparam int FIRST_LEAD = 1600;
   localparam int TAIL_SAMPLES = 400;
 
-  localparam int SLOT_BASE = 'h2000;
-  localparam int SLOT_SPAN = 'h2000;
-  localparam int ADDR_FRAMES_IN = 'h14;
-  localparam int ADDR_FRAMES_OUT = 'h18;
-  localparam int ADDR_FRAMES_CONV = 'h1c;
-  localparam int ADDR_FRAMES_ERR = 'h20;
-
   logic clk;
   logic rst_n;
 
@@ -366,18 +359,18 @@ module fk_chain_tb;
     base = SLOT_BASE + slot * SLOT_SPAN;
     nb   = dv_code_param(code, CODE_NB);
     mb   = dv_code_param(code, CODE_MB);
-    reg_write(1'b1, base, 0);
-    reg_write(1'b1, base + 'h4, nb | (mb << 8));
-    reg_write(1'b1, base + 'h8, dv_code_param(code, CODE_RECOVER));
+    reg_write(1'b1, base + SLOT_CTRL, 0);
+    reg_write(1'b1, base + SLOT_GEOM, nb | (mb << 8));
+    reg_write(1'b1, base + SLOT_RECOVER, dv_code_param(code, CODE_RECOVER));
     for (int b = 0; b < mb; b++) begin
       for (int j = 0; j < nb; j++) begin
-        reg_write(1'b1, base + 'h400 + 4 * (32 * b + j), dv_code_shift(code, b, j));
+        reg_write(1'b1, base + SLOT_SHIFT + 4 * (32 * b + j), dv_code_shift(code, b, j));
       end
     end
     for (int n = 0; n < nb * int'(Z); n++) begin
-      reg_write(1'b1, base + 'h1000 + 4 * n, dv_code_mult(code, n));
+      reg_write(1'b1, base + SLOT_MULT + 4 * n, dv_code_mult(code, n));
     end
-    reg_write(1'b1, base, 1);
+    reg_write(1'b1, base + SLOT_CTRL, 1);
     dv_model_set_code(slot, code, dv_code_param(code, CODE_RECOVER));
   endtask
 

@@ -20,16 +20,6 @@ module fk_tb;
   localparam int ERROR_PRINTS = 25;
   localparam int STALL_LIMIT = 40000;
 
-  localparam int SLOT_BASE = 'h2000;
-  localparam int SLOT_SPAN = 'h2000;
-  localparam int ADDR_IMAX = 'h8;
-  localparam int ADDR_TAU = 'hc;
-  localparam int ADDR_ERROR = 'h10;
-  localparam int ADDR_FRAMES_IN = 'h14;
-  localparam int ADDR_FRAMES_OUT = 'h18;
-  localparam int ADDR_FRAMES_CONV = 'h1c;
-  localparam int ADDR_FRAMES_ERR = 'h20;
-
   // ports
   logic clk;
   logic rst_n;
@@ -271,22 +261,22 @@ module fk_tb;
     base = SLOT_BASE + slot * SLOT_SPAN;
     nb   = dv_code_param(code, CODE_NB);
     mb   = dv_code_param(code, CODE_MB);
-    reg_write(base, 0);
+    reg_write(base + SLOT_CTRL, 0);
     do begin
-      reg_read(base, data);
+      reg_read(base + SLOT_CTRL, data);
     end while (data[8]);
-    reg_write(base + 'h4, nb | (mb << 8));
-    reg_write(base + 'h8, dv_code_param(code, CODE_RECOVER));
+    reg_write(base + SLOT_GEOM, nb | (mb << 8));
+    reg_write(base + SLOT_RECOVER, dv_code_param(code, CODE_RECOVER));
     for (int b = 0; b < mb; b++) begin
       for (int j = 0; j < nb; j++) begin
-        reg_write(base + 'h400 + 4 * (32 * b + j), dv_code_shift(code, b, j));
+        reg_write(base + SLOT_SHIFT + 4 * (32 * b + j), dv_code_shift(code, b, j));
       end
     end
     for (int n = 0; n < nb * int'(Z); n++) begin
-      reg_write(base + 'h1000 + 4 * n, dv_code_mult(code, n));
+      reg_write(base + SLOT_MULT + 4 * n, dv_code_mult(code, n));
     end
     slot_next_code[slot] = code;
-    reg_write(base, 1);
+    reg_write(base + SLOT_CTRL, 1);
   endtask
 
   // input source with random gaps
@@ -807,16 +797,16 @@ module fk_tb;
     end else if (addr == ADDR_TAU) begin
       tau_reg = pwdata;
       limit_same_cycle += tlast_now;
-    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == 4)
+    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == SLOT_GEOM)
     begin
       slot = (addr - SLOT_BASE) / SLOT_SPAN;
       geom_nb[slot] = int'(pwdata[4:0]);
       geom_mb[slot] = int'(pwdata[10:8]);
-    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == 8)
+    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == SLOT_RECOVER)
     begin
       slot = (addr - SLOT_BASE) / SLOT_SPAN;
       slot_recover[slot] = int'(pwdata[2:0]);
-    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == 0)
+    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == SLOT_CTRL)
     begin
       slot = (addr - SLOT_BASE) / SLOT_SPAN;
       slot_valid[slot] = pwdata[0];
@@ -1340,8 +1330,8 @@ module fk_tb;
     int param;
     param = int'(Z) | (int'(NB_MAX) << 8) | (int'(L) << 16) | (int'(SYM_W) << 20)
         | (int'(MB_MAX) << 24);
-    expect_register("ID", 'h0, {24'h464b01, VARIANT_CODE});
-    expect_register("PARAM", 'h4, param);
+    expect_register("ID", ADDR_ID, {24'h464b01, VARIANT_CODE});
+    expect_register("PARAM", ADDR_PARAM, param);
     expect_register("IMAX", ADDR_IMAX, imax_reg);
     expect_register("TAU", ADDR_TAU, tau_reg);
     expect_register("ERROR", ADDR_ERROR, int'(error_flags));
@@ -1350,11 +1340,11 @@ module fk_tb;
     expect_register("FRAMES_CONV", ADDR_FRAMES_CONV, conv_count);
     expect_register("FRAMES_ERR", ADDR_FRAMES_ERR, err_count);
     for (int slot = 0; slot < 2; slot++) begin
-      expect_register($sformatf("CTRL[%0d]", slot), SLOT_BASE + slot * SLOT_SPAN,
+      expect_register($sformatf("CTRL[%0d]", slot), SLOT_BASE + slot * SLOT_SPAN + SLOT_CTRL,
                       int'(slot_valid[slot]));
-      expect_register($sformatf("GEOM[%0d]", slot), SLOT_BASE + slot * SLOT_SPAN + 'h4,
+      expect_register($sformatf("GEOM[%0d]", slot), SLOT_BASE + slot * SLOT_SPAN + SLOT_GEOM,
                       geom_nb[slot] | (geom_mb[slot] << 8));
-      expect_register($sformatf("RECOVER[%0d]", slot), SLOT_BASE + slot * SLOT_SPAN + 'h8,
+      expect_register($sformatf("RECOVER[%0d]", slot), SLOT_BASE + slot * SLOT_SPAN + SLOT_RECOVER,
                       slot_recover[slot]);
     end
   endtask

@@ -108,6 +108,26 @@ package fk_tb_pkg;
 
   localparam int N_CAP = 1008;
 
+  // decoder registers
+  localparam int ADDR_ID = 'h0;
+  localparam int ADDR_PARAM = 'h4;
+  localparam int ADDR_IMAX = 'h8;
+  localparam int ADDR_TAU = 'hc;
+  localparam int ADDR_ERROR = 'h10;
+  localparam int ADDR_FRAMES_IN = 'h14;
+  localparam int ADDR_FRAMES_OUT = 'h18;
+  localparam int ADDR_FRAMES_CONV = 'h1c;
+  localparam int ADDR_FRAMES_ERR = 'h20;
+
+  // code slots, each at SLOT_BASE + slot * SLOT_SPAN
+  localparam int SLOT_BASE = 'h2000;
+  localparam int SLOT_SPAN = 'h2000;
+  localparam int SLOT_CTRL = 'h0;
+  localparam int SLOT_GEOM = 'h4;
+  localparam int SLOT_RECOVER = 'h8;
+  localparam int SLOT_SHIFT = 'h400;
+  localparam int SLOT_MULT = 'h1000;
+
   // check-node corner cases, bits of dv_model_corner
   localparam int CORNER_TIE = 0;
   localparam int CORNER_EDGE = 1;

@@ -224,11 +224,11 @@ function automatic int slot_addr(int slot, int offset);
 endfunction
 
 function automatic int shift_addr(int slot, int b, int j);
-  return slot_addr(slot, 'h400 + 4 * (32 * b + j));
+  return slot_addr(slot, SLOT_SHIFT + 4 * (32 * b + j));
 endfunction
 
 function automatic int mult_addr(int slot, int n);
-  return slot_addr(slot, 'h1000 + 4 * n);
+  return slot_addr(slot, SLOT_MULT + 4 * n);
 endfunction
 
 // GEOM and VALID only, SHIFT and MULT as they are
@@ -376,8 +376,8 @@ task automatic test_apb();
   expect_unmapped('hfffc);
 
   // read-only registers
-  expect_refused("RO ID", 'h0, 0, 4'hf);
-  expect_refused("RO PARAM", 'h4, 0, 4'hf);
+  expect_refused("RO ID", ADDR_ID, 0, 4'hf);
+  expect_refused("RO PARAM", ADDR_PARAM, 0, 4'hf);
   expect_refused("RO FRAMES_IN", ADDR_FRAMES_IN, 5, 4'hf);
   expect_refused("RO FRAMES_OUT", ADDR_FRAMES_OUT, 5, 4'hf);
   expect_refused("RO FRAMES_CONV", ADDR_FRAMES_CONV, 5, 4'hf);
