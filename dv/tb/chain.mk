@@ -19,8 +19,9 @@ CHAIN_MODEL_SRC := model/fk_core.c model/fk_model.c model/fk_chan.c model/fk_dm_
 CHAIN_MODEL_LIB := $(CHAIN_DIR)/libchain.a
 CHAIN_INCLUDE := $(CHAIN_DIR)/include
 
-CHAIN_RUN_ARGS := +verilator+seed+$(CHAIN_SEED) +verilator+rand+reset+2 +SEED=$(CHAIN_SEED) \
-  +OUTDIR=$(CHAIN_LOGS)
+# run arguments for a log folder
+chain_run_args = +verilator+seed+$(CHAIN_SEED) +verilator+rand+reset+2 +SEED=$(CHAIN_SEED) +OUTDIR=$1
+CHAIN_RUN_ARGS = $(call chain_run_args,$(CHAIN_LOGS))
 
 CHAIN_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall -Wno-fatal \
   --top-module fk_chain_tb --x-assign unique --x-initial unique \
@@ -29,7 +30,7 @@ CHAIN_VERILATOR_FLAGS := --binary --timing --timescale 1ps/1ps --assert -Wall -W
   -LDFLAGS "$(abspath $(CHAIN_MODEL_LIB)) -lm" \
   --MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
-.PHONY: chain-build chain-tests
+.PHONY: chain-build chain-tests dmrtlfer
 
 chain-build: $(CHAIN_BIN)
 
@@ -85,3 +86,15 @@ chain-tests: $(CHAIN_BIN) | $(PYTHON_READY)
 	  done < <(grep '^DECISIONS ' $$log); \
 	done; \
 	exit $$status
+
+# Error rate of the chain on noisy bursts of the full code, one run per Eb/N0 and up to
+# CHAIN_JOBS at once. Defaults: 1.4, 1.6 and 1.8 dB, around the chain model's FER 1e-2
+# point, and 6 bursts a point. EBN0 takes a list separated by commas or spaces.
+comma := ,
+dmrtlfer: CHAIN_FER_EBN0 = $(if $(call given,EBN0),$(subst $(comma), ,$(EBN0)),1.4 1.6 1.8)
+dmrtlfer: CHAIN_FER_FRAMES = $(if $(call given,FRAMES),$(FRAMES),6)
+dmrtlfer: $(CHAIN_BIN)
+	@mkdir -p $(CHAIN_DIR)/fer
+	bash dv/tb/run_tests.sh $(CHAIN_BIN) - $(CHAIN_DIR)/fer \
+	  "$(call chain_run_args,$(CHAIN_DIR)/fer) +FRAMES=$(CHAIN_FER_FRAMES)" \
+	  $(CHAIN_JOBS) $(foreach e,$(CHAIN_FER_EBN0),fer:+EBN0=$(e))

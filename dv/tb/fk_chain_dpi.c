@@ -9,7 +9,7 @@
 #include "fk_model.h"
 
 #define PI 3.141592653589793
-#define BURSTS_CAP 64
+#define BURSTS_CAP 4096
 #define FREQ_MAX 0.004
 #define PPM_MAX 100.0
 #define LEVEL_LOW (1.0 / 16.0)
@@ -148,6 +148,11 @@ int chain_add_burst(int code, int slot, int ecn0_mdb, int lead, int spread, int 
   b->level = wave.level;
   stream_len += count;
   return burst_count++;
+}
+
+/* chip Ec/N0 of a burst of the code at the given Eb/N0, both in 1/1000 dB */
+int chain_ecn0(int code, int ebn0_mdb) {
+  return (int)lround(1000.0 * fk_dm_wave_ecn0(ebn0_mdb / 1000.0, fk_chan_rate(code)));
 }
 
 int chain_samples(void) { return (int)stream_len; }

@@ -25,6 +25,10 @@ module fk_chain_tb;
     int spread,
     int tail
   );
+  import "DPI-C" function int chain_ecn0(
+    int code,
+    int ebn0_mdb
+  );
   import "DPI-C" function int chain_samples();
   import "DPI-C" function void chain_sample(
     int k,
@@ -81,7 +85,7 @@ module fk_chain_tb;
   localparam int FORMULA_X = 14;
   localparam int LATENCY_TARGET = 2400;
   localparam int ERROR_PRINTS = 25;
-  localparam int BURSTS_CAP = 64;
+  localparam int BURSTS_CAP = 4096;
   localparam int DRAIN_CYCLES = 3000;
   localparam int PHASES = int'(fk_dm_pkg::PHASES);
   localparam int DM_METRIC_W = int'(fk_dm_pkg::METRIC_W);
@@ -96,6 +100,10 @@ module fk_chain_tb;
   // noise ahead of the first burst, past the detector's 1,152-sample arming time
   localparam int FIRST_LEAD = 1600;
   localparam int TAIL_SAMPLES = 400;
+
+  // gap before each burst of the error-rate test, ahead of its random start
+  localparam int FER_LEAD = 64;
+  localparam int FER_TAIL = 200;
 
   logic clk;
   logic rst_n;
@@ -282,6 +290,15 @@ module fk_chain_tb;
   int marker_errors;
   int worst_latency;
   longint worst_tlast_cycle;
+  int dm_mismatches;
+  int dec_mismatches;
+  int extra_frames;
+  int iterations;
+  bit burst_good[BURSTS_CAP];
+
+  // In the error-rate test a marker at the wrong repetition and a second frame from one
+  // burst are counted and not failed, because noise alone can cause them.
+  bit figures_only;
   int busy_terms;
   int conv_since_reset;
   int out_since_reset;
@@ -415,11 +432,14 @@ module fk_chain_tb;
       fail($sformatf("model frame %0d matches no burst", fr.index));
     end else begin
       burst_frames[fr.burst]++;
-      if (burst_frames[fr.burst] > 1) fail($sformatf("burst %0d gave a second frame", fr.burst));
+      if (burst_frames[fr.burst] > 1) begin
+        extra_frames++;
+        if (!figures_only) fail($sformatf("burst %0d gave a second frame", fr.burst));
+      end
       if (fr.marker_milli > chain_marker_slack_milli() ||
           fr.marker_milli < -chain_marker_slack_milli()) begin
         marker_errors++;
-        fail($sformatf("burst %0d: payload starts %0d.%03d samples from the sent marker",
+        if (!figures_only) fail($sformatf("burst %0d: payload starts %0d.%03d samples from the sent marker",
                        fr.burst, fr.marker_milli / 1000,
                        (fr.marker_milli < 0 ? -fr.marker_milli : fr.marker_milli) % 1000));
       end
@@ -520,11 +540,13 @@ module fk_chain_tb;
       link_beats++;
       link_waiting = 1'b0;
       if (link_q.size() == 0) begin
+        dm_mismatches++;
         fail($sformatf("link beat %0d with no model beat", link_beats));
       end else begin
         want = link_q.pop_front();
         check_dm_latency(want);
         if (link_tdata != want.data || link_tlast != want.last || link_tuser[0] != want.user) begin
+          dm_mismatches++;
           fail($sformatf("link beat %0d: last %0d slot %0d, model last %0d slot %0d%s",
                          link_beats, link_tlast, link_tuser, want.last, want.user,
                          link_tdata != want.data ? ", metrics differ" : ""));
@@ -534,6 +556,7 @@ module fk_chain_tb;
         link_frames++;
         in_since_reset++;
         if (pend_q.size() == 0) begin
+          dm_mismatches++;
           fail("link tlast with no model frame");
         end else begin
           fr = pend_q.pop_front();
@@ -582,6 +605,7 @@ module fk_chain_tb;
       end
     end
     if (dec_m_tdata != want) begin
+      dec_mismatches++;
       fail($sformatf("frame %0d: decision beat %0d differs from the model", fr.index, beat));
     end
   endfunction
@@ -600,6 +624,7 @@ module fk_chain_tb;
     end
     seen = dec_m_tdata;
     if (seen != want) begin
+      dec_mismatches++;
       fail($sformatf(
            "frame %0d status: SEQ %0d SLOT %0d CONVERGED %0d ERR_LEN %0d ERR_SLOT %0d ITERS %0d LAYER %0d, model %0d %0d %0d %0d %0d %0d %0d",
            fr.index, seen.seq_num, seen.code_slot, seen.converged, seen.err_len, seen.err_slot,
@@ -621,6 +646,7 @@ module fk_chain_tb;
       return;
     end
     frames_decoded++;
+    iterations += fr.iters;
     if (fr.converged != 0) begin
       frames_conv++;
       conv_since_reset++;
@@ -630,6 +656,7 @@ module fk_chain_tb;
       wrong += int'(fr.rx_dec[n] != chain_burst_symbol(fr.burst, n));
     end
     if (wrong != 0) frames_bad++;
+    if (wrong == 0 && fr.burst >= 0 && fr.burst < burst_count) burst_good[fr.burst] = 1'b1;
     if (wrong != 0 && fr.converged != 0) frames_undetected++;
     dec = fr.rx_dec;
     failing = chain_syndrome(fr.code, dec);
@@ -659,6 +686,7 @@ module fk_chain_tb;
     out_held_beat = {dec_m_tuser, dec_m_tlast, dec_m_tdata};
     if (dec_m_tvalid && out_frame == null) begin
       if (out_q.size() == 0) begin
+        dec_mismatches++;
         fail("decoder output beat with no frame in the chain");
       end else begin
         out_frame = out_q.pop_front();
@@ -670,6 +698,7 @@ module fk_chain_tb;
     if (dec_m_tvalid && dec_m_tready && out_frame != null) begin
       status_expected = !out_frame.decoded || out_beat == out_frame.dec_beats;
       if (dec_m_tuser[0] != status_expected || dec_m_tlast != status_expected) begin
+        dec_mismatches++;
         fail($sformatf("frame %0d beat %0d: tuser %0d tlast %0d", out_frame.index, out_beat,
                        dec_m_tuser, dec_m_tlast));
       end
@@ -819,6 +848,14 @@ module fk_chain_tb;
     end
   endfunction
 
+  // full-code bursts with a short gap before each, at random offsets as the model's
+  // error-rate program draws them
+  function automatic void schedule_fer(int count);
+    for (int b = 0; b < count; b++) begin
+      add_burst(1, b == 0 ? FIRST_LEAD : FER_LEAD, PHASES, FER_TAIL);
+    end
+  endfunction
+
   // code switches half way through the payload of the burst before, between its
   // detection and the next one
   task automatic run_bursts();
@@ -867,6 +904,33 @@ module fk_chain_tb;
              chain_counter(1), chain_counter(2));
   endtask
 
+  // A burst counts as an error when no frame of it decoded to the codeword sent, so a
+  // missed burst is one.
+  function automatic void fer_result(string ebn0_text);
+    int detected;
+    int good;
+    string line;
+    detected = 0;
+    good = 0;
+    for (int b = 0; b < burst_count; b++) begin
+      detected += int'(burst_frames[b] != 0);
+      good += int'(burst_good[b]);
+    end
+    line = $sformatf("RESULT %s ebn0=%s chip_ecn0_mdb=%0d sent=%0d detected=%0d missed=%0d",
+                     test_name, ebn0_text, ecn0, burst_count, detected, burst_count - detected);
+    line = {line, $sformatf(" frames=%0d decoded=%0d frame_errors=%0d fer=%0.4f", frames_out,
+                            frames_decoded, frames_bad,
+                            real'(burst_count - good) / real'(burst_count))};
+    line = {line, $sformatf(" demod_mismatches=%0d decoder_mismatches=%0d", dm_mismatches,
+                            dec_mismatches)};
+    line = {line, $sformatf(" iterations_per_frame=%0.2f worst_latency=%0d",
+                            frames_decoded == 0 ? 0.0 : real'(iterations) / real'(frames_decoded),
+                            worst_latency)};
+    line = {line, $sformatf(" marker_errors=%0d extra_frames=%0d cycles=%0d", marker_errors,
+                            extra_frames, cycle)};
+    $display("%s", line);
+  endfunction
+
   function automatic void open_decisions();
     for (int slot = 0; slot < 2; slot++) begin
       string file;
@@ -889,11 +953,14 @@ module fk_chain_tb;
     end
   endfunction
 
-  localparam string TESTS[5] = '{"op", "strong", "reset", "backtoback", "powerup"};
+  localparam string TESTS[6] = '{"op", "strong", "reset", "backtoback", "powerup", "fer"};
 
   initial begin
     bit require_all;
     int test_index;
+    int fer_bursts;
+    int ebn0_mdb;
+    string ebn0_text;
     rst_n = 1'b0;
     dm_psel = 1'b0;
     dm_penable = 1'b0;
@@ -932,11 +999,18 @@ module fk_chain_tb;
     if (!$value$plusargs("GAPS=%d", feed_gap_pct)) feed_gap_pct = 0;
     if (!$value$plusargs("SMALL_BURSTS=%d", bursts_small)) bursts_small = 4;
     if (!$value$plusargs("FULL_BURSTS=%d", bursts_full)) bursts_full = 0;
+    if (!$value$plusargs("FRAMES=%d", fer_bursts)) fer_bursts = 6;
+    if (!$value$plusargs("EBN0=%s", ebn0_text)) ebn0_text = "1.6";
+    ebn0_mdb = int'(ebn0_text.atoreal() * 1000.0);
+    if (fer_bursts < 1 || fer_bursts > BURSTS_CAP) $fatal(1, "FRAMES must be 1 to %0d", BURSTS_CAP);
+    figures_only = 1'b0;
 
     dv_init(int'(Q), seed);
     test_index = 0;
     foreach (TESTS[i]) if (TESTS[i] == test_name) test_index = i;
-    chain_init(seed * 16 + test_index);
+    // each Eb/N0 of the error-rate test draws bursts of its own
+    chain_init(test_name == "fer" ? (seed * 16 + test_index) ^ (ebn0_mdb << 8)
+                                  : seed * 16 + test_index);
     chain_limits(int'(IMAX_DEFAULT), int'(TAU_DEFAULT));
     small_code = dv_code_load(small_path);
     full_code = dv_code_load(full_path);
@@ -961,6 +1035,12 @@ module fk_chain_tb;
       "backtoback": begin
         ecn0 = ECN0_MID;
         schedule_back_to_back();
+      end
+      "fer": begin
+        ecn0 = chain_ecn0(full_code, ebn0_mdb);
+        require_all = 1'b0;
+        figures_only = 1'b1;
+        schedule_fer(fer_bursts);
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -995,6 +1075,7 @@ module fk_chain_tb;
     end
 
     final_checks(require_all);
+    if (test_name == "fer") fer_result(ebn0_text);
     close_decisions();
     if (errors != 0) $fatal(1, "TEST %s FAILED with %0d errors", test_name, errors);
     $display("TEST %s PASSED", test_name);
