@@ -253,6 +253,7 @@ module fk_chain_tb;
   int full_code;
   int slot_code[2];
   int samples_total;
+  string fer_ebn0;
 
   function automatic void fail(string msg);
     errors++;
@@ -906,7 +907,7 @@ module fk_chain_tb;
 
   // A burst counts as an error when no frame of it decoded to the codeword sent, so a
   // missed burst is one.
-  function automatic void fer_result(string ebn0_text);
+  function automatic void fer_result();
     int detected;
     int good;
     string line;
@@ -917,7 +918,7 @@ module fk_chain_tb;
       good += int'(burst_good[b]);
     end
     line = $sformatf("RESULT %s ebn0=%s chip_ecn0_mdb=%0d sent=%0d detected=%0d missed=%0d",
-                     test_name, ebn0_text, ecn0, burst_count, detected, burst_count - detected);
+                     test_name, fer_ebn0, ecn0, burst_count, detected, burst_count - detected);
     line = {line, $sformatf(" frames=%0d decoded=%0d frame_errors=%0d fer=%0.4f", frames_out,
                             frames_decoded, frames_bad,
                             real'(burst_count - good) / real'(burst_count))};
@@ -931,10 +932,15 @@ module fk_chain_tb;
     $display("%s", line);
   endfunction
 
+  // The runs of make dmrtlfer share a folder, so the error-rate test's files carry
+  // the Eb/N0.
+  string decision_stem;
+
   function automatic void open_decisions();
+    decision_stem = test_name == "fer" ? $sformatf("%s_%s", test_name, fer_ebn0) : test_name;
     for (int slot = 0; slot < 2; slot++) begin
       string file;
-      file = $sformatf("%s/%s_slot%0d.dec", out_dir, test_name, slot);
+      file = $sformatf("%s/%s_slot%0d.dec", out_dir, decision_stem, slot);
       decision_file[slot] = $fopen(file, "w");
       if (decision_file[slot] == 0) fail($sformatf("cannot write %s", file));
     end
@@ -948,7 +954,7 @@ module fk_chain_tb;
       if (decision_file[slot] == 0) continue;
       $fclose(decision_file[slot]);
       if (decision_lines[slot] != 0) begin
-        $display("DECISIONS %s/%s_slot%0d.dec %s", out_dir, test_name, slot, names[slot]);
+        $display("DECISIONS %s/%s_slot%0d.dec %s", out_dir, decision_stem, slot, names[slot]);
       end
     end
   endfunction
@@ -960,7 +966,6 @@ module fk_chain_tb;
     int test_index;
     int fer_bursts;
     int ebn0_mdb;
-    string ebn0_text;
     rst_n = 1'b0;
     dm_psel = 1'b0;
     dm_penable = 1'b0;
@@ -1000,8 +1005,8 @@ module fk_chain_tb;
     if (!$value$plusargs("SMALL_BURSTS=%d", bursts_small)) bursts_small = 4;
     if (!$value$plusargs("FULL_BURSTS=%d", bursts_full)) bursts_full = 0;
     if (!$value$plusargs("FRAMES=%d", fer_bursts)) fer_bursts = 6;
-    if (!$value$plusargs("EBN0=%s", ebn0_text)) ebn0_text = "1.6";
-    ebn0_mdb = int'(ebn0_text.atoreal() * 1000.0);
+    if (!$value$plusargs("EBN0=%s", fer_ebn0)) fer_ebn0 = "1.6";
+    ebn0_mdb = int'(fer_ebn0.atoreal() * 1000.0);
     if (fer_bursts < 1 || fer_bursts > BURSTS_CAP) $fatal(1, "FRAMES must be 1 to %0d", BURSTS_CAP);
     figures_only = 1'b0;
 
@@ -1075,7 +1080,7 @@ module fk_chain_tb;
     end
 
     final_checks(require_all);
-    if (test_name == "fer") fer_result(ebn0_text);
+    if (test_name == "fer") fer_result();
     close_decisions();
     if (errors != 0) $fatal(1, "TEST %s FAILED with %0d errors", test_name, errors);
     $display("TEST %s PASSED", test_name);
