@@ -289,6 +289,10 @@ the input gaps added, plus 60,000 cycles.
    * - ``powerup``
      - One burst of the small code at +10 dB from the random start state of
        seed 8 (``+verilator+seed+8``), ``rst_n`` low from time zero.
+   * - ``fer``
+     - Two bursts of the full code at Eb/N0 1.6 dB with random offsets, the
+       error-rate test below at a small count. Frames in error and missed
+       bursts are counted, not failed.
 
 ``make test-chain`` builds the testbench (``build/chain/``), which takes
 several minutes, runs the list two tests at a time with SEED = 11, and then
@@ -392,11 +396,137 @@ seeds. The signal test rejects it, but the block is busy for about
 2,200 samples, during which a following preamble is not acted on. Whether a
 burst is lost this way has not been tried.
 
+The test ``fer`` was added after that run. In a later ``make test-chain``
+with SEED = 11 all six tests passed, ``fer`` with both of its bursts decoded
+to the codeword sent, in 106 s of CPU time.
+
 These tests run a few bursts each, so they show that the RTL matches the
 models on them and do not measure rates. The rates of marker errors, frame
 errors and missed bursts are measured on the models with ``make dmfer``, with
 fewer bursts a point than the 20,000 that the targets ask for (burst
 demodulator algorithm chapter, section Measured performance).
+
+Error rate through the chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test ``fer`` sends ``+FRAMES`` bursts of the full code (default 6), all
+from decoder slot 1, at one Eb/N0 (``+EBN0`` in dB, default 1.6) through the
+chain. The bursts are drawn as ``make dmfer`` draws them, by the same
+waveform generator and channel of the demodulator model, called through the
+chain's DPI source: a random codeword, carrier phase and level, the first
+chip anywhere within one symbol of samples, a frequency offset within
++/-0.4 % of the chip rate and a clock offset within +/-100 ppm, at R = 32.
+The first burst follows 1,600 samples of noise. Each later burst starts 64
+samples plus its random timing after the stretch of the burst before, which
+ends 200 samples after the centre of its last chip. The bursts of a point
+are drawn from SEED and the Eb/N0, so every point has its own, and a seed
+does not give the bursts of ``make dmfer`` with that seed. Unlike that
+program, which restarts the model for every burst after 1,600 samples of
+noise, the test sends its bursts in one stream with no restart.
+
+Every check of the other chain tests applies, and a mismatch on the link or
+at the decoder's output, or the cycle watchdog, fails the test. Missed
+bursts and frames in error are figures, not failures. Because noise alone
+can cause them, a payload started at the wrong repetition and a second frame
+from one burst are counted as well instead of failing the test. The test
+ends with one line of figures:
+
+.. list-table:: Figures of the test ``fer`` (line ``RESULT fer ebn0=...``)
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``sent``, ``detected``, ``missed``
+     - Bursts sent, bursts that gave a frame, and the others
+   * - ``frames``, ``decoded``
+     - Frames out of the decoder, and those of the burst length that were
+       decoded
+   * - ``frame_errors``
+     - Frames whose decisions differ from the codeword sent in their burst,
+       and frames not decoded
+   * - ``fer``
+     - Bursts with no frame equal to the codeword sent, missed ones
+       included, over bursts sent, as ``make dmfer`` counts
+   * - ``demod_mismatches``
+     - Link beats that differ from the demodulator model or have no model
+       beat, and link ``tlast`` beats with no model frame. Must be 0
+   * - ``decoder_mismatches``
+     - Decision and status beats that differ from the decoder model, and
+       output beats with no frame. Must be 0
+   * - ``iterations_per_frame``
+     - Mean ITERS of the decoded frames
+   * - ``worst_latency``
+     - Cycles from the link's ``tlast`` to the first output beat, worst frame
+   * - ``marker_errors``, ``extra_frames``
+     - Frames whose payload starts more than 4 samples from the one sent, and
+       frames beyond the first of a burst
+
+``make dmrtlfer EBN0=a,b,c FRAMES=n`` runs the test once per Eb/N0, up to
+CHAIN_JOBS (2) at a time, with SEED = 11 and the logs in
+``build/chain/fer/``. The defaults are 1.4, 1.6 and 1.8 dB, around the point
+where the chain model reaches FER 1e-2 (1.61 dB), and 6 bursts a point, so
+that a point takes about five minutes. The whole stream of a run is made
+before it starts, about 0.5 MB a burst, and ``+FRAMES`` is at most 4,096.
+The target does not run the syndrome script.
+
+The figures below come from ``make dmrtlfer`` at its defaults (SEED = 11,
+6 bursts a point) on a shared machine. Every point passed, with no mismatch
+against either model, no missed burst, no marker error and no second frame.
+Each of the 6,048 link beats of a point was valid exactly 57 cycles after its
+last sample, with the output buffer empty.
+
+.. list-table:: Chain error rate, SEED = 11 (``make dmrtlfer``)
+   :header-rows: 1
+
+   * - Eb/N0
+     - Chip Ec/N0
+     - Bursts sent, detected
+     - Frame errors
+     - Mismatches, demodulator / decoder
+     - Iterations a frame
+     - Worst latency
+     - Cycles
+     - CPU time
+   * - 1.4 dB
+     - -10.09 dB
+     - 6, 6
+     - 1
+     - 0 / 0
+     - 7.00
+     - 2,151
+     - 811,218
+     - 310 s
+   * - 1.6 dB
+     - -9.89 dB
+     - 6, 6
+     - 1
+     - 0 / 0
+     - 4.67
+     - 2,151
+     - 810,219
+     - 304 s
+   * - 1.8 dB
+     - -9.69 dB
+     - 6, 6
+     - 0
+     - 0 / 0
+     - 3.50
+     - 1,214
+     - 810,107
+     - 329 s
+
+A burst takes about 135,000 cycles and 50 to 55 s of CPU time, and the
+target took 10.7 minutes with two runs at a time. The syndrome script, run
+by hand on the three decision files, found no converged frame with a nonzero
+syndrome. Both frame errors ran all eight iterations without converging. The
+one at 1.4 dB ended with 58 wrong decisions. The one at 1.6 dB (burst 3)
+ended with every one of its 1,008 decisions wrong, 252 of them 0, although
+the largest metric of the demodulator model's beats was the sent symbol for
+851 of them. A run of the models alone on the same stream, outside the make
+targets, gave the same decisions. With six bursts a point these runs show
+that the RTL matches the models on noisy bursts at random offsets, and do not
+measure rates, which come from ``make dmfer``.
+
 
 Coverage
 --------
