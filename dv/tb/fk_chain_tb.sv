@@ -296,10 +296,6 @@ module fk_chain_tb;
   int extra_frames;
   int iterations;
   bit burst_good[BURSTS_CAP];
-
-  // In the error-rate test a marker at the wrong repetition and a second frame from one
-  // burst are counted and not failed, because noise alone can cause them.
-  bit figures_only;
   int busy_terms;
   int conv_since_reset;
   int out_since_reset;
@@ -307,6 +303,10 @@ module fk_chain_tb;
   int in_since_reset;
   int decision_file[2];
   int decision_lines[2];
+
+  // In the error-rate test a marker at the wrong repetition and a second frame from one
+  // burst are counted and not failed, because noise alone can cause them.
+  bit figures_only;
 
   // apb drivers
 
@@ -440,9 +440,11 @@ module fk_chain_tb;
       if (fr.marker_milli > chain_marker_slack_milli() ||
           fr.marker_milli < -chain_marker_slack_milli()) begin
         marker_errors++;
-        if (!figures_only) fail($sformatf("burst %0d: payload starts %0d.%03d samples from the sent marker",
-                       fr.burst, fr.marker_milli / 1000,
-                       (fr.marker_milli < 0 ? -fr.marker_milli : fr.marker_milli) % 1000));
+        if (!figures_only) begin
+          fail($sformatf("burst %0d: payload starts %0d.%03d samples from the sent marker",
+                         fr.burst, fr.marker_milli / 1000,
+                         (fr.marker_milli < 0 ? -fr.marker_milli : fr.marker_milli) % 1000));
+        end
       end
     end
     pend_q.push_back(fr);
