@@ -123,17 +123,19 @@ sees the blocks through `sw/fk_nbldpc_regs.h` and `sw/fk_demod_regs.h`.
 | `make test-chain` | The demodulator driving the gf64 decoder, with every beat and frame compared with the two models and every converged frame's syndrome checked |
 | `make lint` | Verilator `-Wall` and slang on both decoder builds, with and without the bound checkers, and on the demodulator and its units with theirs, and a compile of the decoder's register header for each build |
 | `make elab` | The synthesis tool's design lint on both decoder builds and the demodulator |
-| `make coverage` | Line, branch and cover-point figures from the data of the `make test` runs of both builds |
+| `make coverage` | Line, branch and cover-point figures from the data of the `make test` runs of both decoder builds and of the demodulator's top-level tests and seed sweep |
 | `make formal` | SymbiYosys proofs of the decoder's scoreboard, input frame order and output order and latency, and of the demodulator's output buffer and burst control, at a small size |
 | `make mutants` | The deliberate faults of `dv/mutants/table.rst`, thirty of the decoder and thirty of the demodulator, each against its test |
 | `make sim-event VARIANT=gf32` | The top-level tests `smoke`, `stall` and `errframes` with every bound checker in the event-driven simulator |
 | `make sim-event-dm` | The demodulator's output and control unit testbenches with their bound checkers in the event-driven simulator |
 | `make synth` | Synthesis and timing of both decoder builds and of the demodulator at 96 MHz, slow corner |
-| `make pnr` | Synthesis and layout of the reduced gf32 top, the gf64 input buffer and the gf64 VN lane and CN unit at the slow and fast corners, the equivalence check of each routed netlist, and `make gls` on both builds |
+| `make pnr` | Synthesis and layout of the reduced gf32 top, the gf64 input buffer, the gf64 VN lane and CN unit and the whole demodulator at the slow and fast corners, the equivalence check of each routed netlist, `make gls` on both builds and `make gls-dm` |
 | `make gls VARIANT=gf32` | The test `smoke` on the synthesized full netlist in the event-driven simulator, started from X, with the check that the control outputs are known in and after reset |
+| `make gls-dm` | The demodulator's top-level test `random` on its synthesized netlist in the same way, its beats, write responses and register reads compared with the model |
 | `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000` | The bit-exact C model on BPSK over AWGN beside a floating-point min-max decoder |
 | `make rtlfer VARIANT=gf64 EBN0=3.5 FRAMES=300` | The RTL on noisy frames, with mismatches, iterations per frame and worst latency |
 | `make dmfer EBN0=1.2:0.2:2.0 FRAMES=300` | The demodulator model followed by the gf64 decoder model on bursts with random offsets, beside the decoder on ideal metrics |
+| `make dmrtlfer EBN0=1.4,1.6,1.8 FRAMES=6` | The demodulator driving the gf64 decoder in RTL on noisy bursts at random offsets, with missed bursts, frame errors, mismatches against both models, iterations a frame and worst latency |
 | `python3 model/mkcode.py --q 32 --cols 30 --rows 4 -o codes/r087.json` | Builds a code table with galois (in `build/venv` after `make python-env`) |
 | `make python-env` | Makes the Python environment in `build/venv` with the packages of `requirements.txt`. Every Python step of the makefiles runs in it, and a target that needs it makes it first |
 
@@ -141,7 +143,8 @@ sees the blocks through `sw/fk_nbldpc_regs.h` and `sw/fk_demod_regs.h`.
 (`python3-venv` where `python3` has no `venv` module) and the Python packages
 into `build/venv`. It then checks the tools (`make check-tools`) and runs
 lint, test (both builds), the demodulator's tests and their seed sweep, the
-chain test, elab, coverage, formal and mutants. The tools behind each step, and their versions, are listed in
+chain tests, elab, coverage, formal and mutants. The tools behind each step,
+and their versions, are listed in
 `tools/README.rst`. `make synth` and `make pnr` run outside CI.
 
 The full builds are 2.1 M (gf32) and 3.0 M cells (gf64), too large for a
@@ -414,8 +417,10 @@ Burst demodulator:
   past most of the preamble, so the burst is lost (test `extremes`, 10 of 20
   seeds, in the model as in the RTL). The interface gives no threshold for
   each K_det.
-- The chain test runs two or three bursts a test and the full code once, so
-  it shows that the RTL matches the models and not a rate. It does not cover
+- The chain tests run two or three bursts a test and the full code once, and
+  `make dmrtlfer` six bursts a point by default (a burst takes about 50 s of
+  one core), so they show that the RTL matches the models on noisy bursts and
+  not a rate, which comes from `make dmfer`. They do not cover
   the demodulator's overflow and truncation or its register rules (the
   top-level tests do), and its bursts back to back are 6 to 7 chips apart
   rather than with no gap at all.
@@ -441,10 +446,10 @@ Burst demodulator:
   nothing, the output buffer is one two-port 256 x 32 macro holding 16
   beats, and the detector's history takes 16 of its 20 macros.
 - The unit testbenches repeat their clock, reset and waveform set-up from
-  one unit to the next. The chain testbench repeats the decoder testbench's
-  register addresses, which would belong in `dv/tb/fk_tb_pkg.sv`, and the
-  demodulator's port checker repeats the stream handshake properties of the
-  decoder's. These are to be shared. The two error-rate programs
+  one unit to the next, and the demodulator's port checker repeats the stream
+  handshake properties of the decoder's. These are to be shared. The
+  decoder's tests still write about 99 code slot offsets as numbers, where
+  the testbench package now names them. The two error-rate programs
   (`model/fer.c`, `model/fk_dm_fer.c`) share the parsing of their points and
   the loading of a code, but each keeps its own option loop and point loop,
   because the options they have in common take one line each and the loops
