@@ -269,11 +269,12 @@ minutes.
 | --- | --- | --- |
 | Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat | 36 passed, 0 failed | |
 | Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 13 peaks, timing 9,426 strobes, carrier 9,664 chips, correlator 2,296 checks, decision 72,643 checks, output 1,448 checks, back end together 1,735 checks, control 812 checks | |
-| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 12 of 12 passed | |
-| The same on seeds 1 to 20 (`make test-demod-sweep`) | 238 of 240 passed, 0 failed, 2 listed known issues (`strong_step` on seeds 11 and 15); 106,019 symbols, 1,272 detections and 71,884 beats compared | |
-| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 71,124 such beats, none early | 57 cycles, the specification's |
-| Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback` and `powerup` passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,284 cycles | |
+| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 21 of 21 passed | |
+| The same on seeds 1 to 20 (`make test-demod-sweep`) | 418 of 420 passed, 0 failed, 2 listed known issues (`strong_step` on seeds 11 and 15); 190,516 symbols, 3,069 detections and 122,587 beats compared | |
+| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 121,907 such beats, none early | 57 cycles, the specification's |
+| Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,284 cycles | |
 | Chain on the model, random offsets, 2,000 to 6,000 bursts a point (`make dmfer EBN0=x FRAMES=n DMFER_SEED=s`, the demodulator algorithm chapter's table) | FER 1e-2 at 1.61 dB against 1.43 dB on ideal metrics, a loss of 0.18 dB | loss of 1.0 dB or less at 20,000 bursts a point |
+| Chain in RTL on noisy bursts at random offsets, six bursts a point (`make dmrtlfer`, SEED = 11) | 1.4 / 1.6 / 1.8 dB: 0 missed, 1 / 1 / 0 frame errors, 0 mismatches against either model, 7.00 / 4.67 / 3.50 iterations a frame, worst latency 2,151 / 2,151 / 1,214 cycles | |
 | Missed bursts at 1.6 dB, 20,000 bursts (`make dmfer EBN0=1.6 FRAMES=20000 DMFER_SEED=31 DMFER_ARGS="--acquire 1"`, and seed 32 with `--corners 1`) | 2.5e-4 at random offsets, 5.5e-4 at the worst offsets | at most 1e-3 |
 | Marker at a wrong repetition, 20,000 bursts, the same runs and 1.4 dB with seed 33 | 8, 22 and 22 bursts | none (design-review row DM1) |
 | False detections, noise alone at the default threshold (`make dmfer DMFER_SEED=2 DMFER_ARGS="--noise 200000000"`) | 1 in 6e8 samples, no beat | at most 1 in 1e7 |
