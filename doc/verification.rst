@@ -842,6 +842,22 @@ requires ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``pready``
 and ``pslverr`` to be known at each clock edge from the first one to the
 first handshake, and to have been seen both in reset and after it.
 
+The demodulator is laid out whole, and its routed netlist is checked in the
+same way. ``make gls-dm`` runs its top-level test ``random`` on its
+synthesized netlist, also from X with the PDK's cell models and the SRAM
+models in their functional form. In this mode, set by the define
+``FK_DEMOD_TB_NETLIST``, the testbench compares the output beats (data,
+``tuser`` and ``tlast``), the write response of every register write, the
+register reads and the detection count with the model, and keeps the port
+checker. The per-symbol and per-burst records and STATUS against the control
+state are not compared, because they read signals inside the block, and the
+tests that need them (``back_to_back``, ``requests`` and ``enable_at_end``)
+stop with a message in this mode. The run requires ``s_axis_tready``,
+``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tuser``, ``pready`` and
+``pslverr`` to be known at every edge from the first in reset to the first
+handshake. Its first run found ``m_axis_tlast`` and ``m_axis_tuser``
+unknown there (design-review row 38).
+
 A gate changed at the APB error output of a copy of the reduced gf32 netlist
 was reported as a difference. A gate changed in the CN unit's L-minimum stage
 ended without an answer after 30 to 40 minutes, so the check fails on such a
