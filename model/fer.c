@@ -22,10 +22,18 @@ typedef struct {
   int fixed_cn;
   int float_cn;
   int float_tau;
+  int runaway;
   unsigned long long seed;
   int point;
   double ebn0;
 } run_t;
+
+/* failed frames by how many decisions they got wrong */
+typedef struct {
+  long all;
+  long most;
+  long worse;
+} runaway_t;
 
 typedef struct {
   const run_t *run;
@@ -35,6 +43,8 @@ typedef struct {
   long fixed_converged;
   long float_errors;
   long float_iters;
+  runaway_t fixed_runaway;
+  runaway_t float_runaway;
 } worker_t;
 
 enum { CN_SHORT, CN_EXACT, CN_NONE };
@@ -44,6 +54,30 @@ static int parse_cn(const char *text, int none_ok) {
   if (!strcmp(text, "exact")) return CN_EXACT;
   if (none_ok && !strcmp(text, "none")) return CN_NONE;
   return -1;
+}
+
+/* symbols whose channel values alone point to another symbol, ties to the smaller value */
+static int channel_errors(int q, int n_total, const int *chan, const int *x) {
+  int errors = 0;
+  for (int n = 0; n < n_total; n++) {
+    int hard = 0;
+    if (q == 32) {
+      for (int k = 0; k < 5; k++) hard |= (chan[n * 5 + k] < 0) << k;
+    } else {
+      for (int a = 1; a < 64; a++) {
+        if (chan[n * 64 + a] > chan[n * 64 + hard]) hard = a;
+      }
+    }
+    errors += hard != x[n];
+  }
+  return errors;
+}
+
+static void count_runaway(runaway_t *r, int wrong, int n_total, int channel_wrong) {
+  if (!wrong) return;
+  r->all += wrong == n_total;
+  r->most += 2 * wrong > n_total;
+  r->worse += wrong > channel_wrong;
 }
 
 static void *work(void *arg) {
@@ -59,6 +93,7 @@ static void *work(void *arg) {
     unsigned long long key = fk_mix64(fk_mix64(run->seed) ^ ((unsigned long long)run->point << 32) ^ f);
     fk_chan_random_codeword(run->code, (int)(key & 0x7fffffff), x);
     fk_chan_awgn_real(run->code, x, run->ebn0, fk_mix64(key), chan, llr);
+    int channel_wrong = run->runaway ? channel_errors(run->field.q, n_total, chan, x) : 0;
 
     int wrong = 0;
     if (run->fixed_cn != CN_NONE) {
@@ -73,6 +108,7 @@ static void *work(void *arg) {
       w->fixed_errors += wrong != 0;
       w->fixed_iters += status.iters;
       w->fixed_converged += status.converged;
+      count_runaway(&w->fixed_runaway, wrong, n_total, channel_wrong);
     }
 
     if (!run->with_float) continue;
@@ -81,6 +117,7 @@ static void *work(void *arg) {
     wrong = 0;
     for (int n = 0; n < n_total; n++) wrong += dec[n] != x[n];
     w->float_errors += wrong != 0;
+    count_runaway(&w->float_runaway, wrong, n_total, channel_wrong);
   }
 
   free(x);
@@ -97,7 +134,7 @@ static void usage(void) {
           "usage: fer --code FILE --ebn0 START:STEP:STOP|LIST [--frames N] [--imax N]\n"
           "           [--tau N] [--seed N] [--threads N] [--float 0|1]\n"
           "           [--fixed-cn short|exact|none] [--float-cn exact|short] [--float-tau N]\n"
-          "           [--recover 0..7|table]\n");
+          "           [--recover 0..7|table] [--runaway 0|1]\n");
   exit(2);
 }
 
@@ -150,6 +187,8 @@ int main(int argc, char **argv) {
         recover = (int)strtol(val, &end, 10);
         if (*end || recover < 0 || recover > 7) usage();
       }
+    } else if (!strcmp(opt, "--runaway")) {
+      run.runaway = atoi(val);
     } else if (!strcmp(opt, "--threads")) {
       run.threads = atoi(val);
     } else {
@@ -202,6 +241,12 @@ int main(int argc, char **argv) {
       total.fixed_converged += workers[i].fixed_converged;
       total.float_errors += workers[i].float_errors;
       total.float_iters += workers[i].float_iters;
+      total.fixed_runaway.all += workers[i].fixed_runaway.all;
+      total.fixed_runaway.most += workers[i].fixed_runaway.most;
+      total.fixed_runaway.worse += workers[i].fixed_runaway.worse;
+      total.float_runaway.all += workers[i].float_runaway.all;
+      total.float_runaway.most += workers[i].float_runaway.most;
+      total.float_runaway.worse += workers[i].float_runaway.worse;
     }
     char fixed_fer[16] = "-", fixed_it[16] = "-", float_fer[16] = "-", float_it[16] = "-";
     char fixed_conv[16] = "-";
@@ -216,6 +261,18 @@ int main(int argc, char **argv) {
     }
     printf("  %7.3f %8d %12s %10s %12s %10s %10s\n", run.ebn0, run.frames, fixed_fer, fixed_it,
            float_fer, float_it, fixed_conv);
+    if (run.runaway) {
+      if (run.fixed_cn != CN_NONE) {
+        printf("#   fixed failed frames: %ld all wrong, %ld over half wrong, %ld worse than the"
+               " channel\n",
+               total.fixed_runaway.all, total.fixed_runaway.most, total.fixed_runaway.worse);
+      }
+      if (run.with_float) {
+        printf("#   float failed frames: %ld all wrong, %ld over half wrong, %ld worse than the"
+               " channel\n",
+               total.float_runaway.all, total.float_runaway.most, total.float_runaway.worse);
+      }
+    }
     fflush(stdout);
   }
   free(workers);
