@@ -28,6 +28,7 @@ FER_FLOAT_CN ?= exact
 FER_FLOAT_TAU ?= 0
 FER_RECOVER ?= table
 FER_FLOAT ?= 1
+FER_RUNAWAY ?= 0
 FER_CODE_gf32 := codes/r087.json
 FER_CODE_gf64 := codes/r075.json
 FER_CODE ?= $(FER_CODE_$(VARIANT))
@@ -63,7 +64,7 @@ fer: $(MODEL_FER)
 	$(MODEL_FER) --code $(FER_CODE) --ebn0 "$(strip $(EBN0))" --frames $(FRAMES) \
 		--imax $(FER_IMAX) --tau $(FER_TAU) --seed $(FER_SEED) --threads $(FER_THREADS) \
 		--fixed-cn $(FER_FIXED_CN) --float-cn $(FER_FLOAT_CN) --float-tau $(FER_FLOAT_TAU) \
-		--recover $(FER_RECOVER) --float $(FER_FLOAT)
+		--recover $(FER_RECOVER) --float $(FER_FLOAT) --runaway $(FER_RUNAWAY)
 
 $(MODEL_DUMP): $(MODEL_DIR)/model_dump.c $(MODEL_LIB) $(MODEL_HDR)
 	$(MODEL_CC) $(MODEL_CFLAGS) $< $(MODEL_LIB) -lm -o $@
