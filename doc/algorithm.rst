@@ -752,6 +752,28 @@ such a frame carry no information, and gf64 misses the error-rate target with
 either value (0.29 dB at c = 1, 0.35 dB at c = 0). The gf32 tables take the
 offsets chosen above.
 
+A later count showed that c = 0 does not avoid the runaway
+(``make fer VARIANT=gf64 EBN0=1.0,1.25,1.5 FRAMES=2000 FER_FLOAT=0
+FER_RUNAWAY=1 FER_THREADS=1``). Of the frames that failed, 0 of 1,660 at
+1.0 dB, 8 of 304 at 1.25 dB and 8 of 11 at 1.5 dB ended with every decision
+wrong at c = 0, against 2, 11 and 5 at c = 1 in a run of the same frames
+outside the make targets. The floating-point decoder never ended with more
+than half of a frame's decisions wrong. gf32 runs away too, on one failed
+frame at each of 4.25 and 4.5 dB. The cause lies in the clip of Q' at 63 in
+the variable-node step. Once a frame is nearly decoded almost every Q' is
+clipped, so an a posteriori value holds 63 and the last layer's message, and
+no longer the channel value or the other block rows' messages. When a layer
+then subtracts its own old message, a competitor can fall below the decided
+symbol, the decision and reference symbol turn, and the wrong symbol weakens
+its checks, which turn more symbols in the following layers. In a frame of
+the chain testbench at 1.6 dB every decision was right after iteration 5,
+block row 0, and the first turn came at layer 1,325 (L(9) = 22 against the
+layer's own R(9) = 26). A copy of the decoder that kept Q' clipped at 127
+for the update alone, and at 63 toward the check node, decoded both frames
+and ran away on none of the frames above, with FER 0.001 against 0.004 at
+1.5 dB. That copy was a probe outside the model, and the change has not been
+made in the model or the design.
+
 .. list-table:: Error rate with the offsets of the code tables (Imax = 8, tau = M, 20,000 frames a point)
    :header-rows: 1
 

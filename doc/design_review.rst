@@ -675,3 +675,20 @@ after it.
      - ``make pnr``: the input buffer routed with no violation, setup
        +0.77 ns and hold +0.13 ns at the worst corners, and its routed
        netlist proved equal to its RTL.
+   * - 43
+     - A frame that fails ends with every decision wrong, far more than the
+       channel gave: a frame of ``make dmrtlfer`` at 1.6 dB (SEED = 11,
+       burst 3, c = 0) with every decision right after iteration 5, block
+       row 0, and the second burst at 1.4 dB of ``make dm-model-test`` at
+       c = 1. Q' is clipped at 63, so a saturated a posteriori value lacks
+       the channel value, and at layer 1,325 of the first frame a layer's
+       subtraction of its own old message (26, against L = 22) turned the
+       decision, after which the turns spread.
+     - Serious
+     - Not fixed. The update would take Q' clipped at 127 and the check
+       node Q' clipped at 63, which a probe of the model showed to remove
+       every runaway it was run on. Row 37's choice of c = 0 does not avoid
+       it. Listed as a known issue.
+     - ``make fer VARIANT=gf64 EBN0=1.0,1.25,1.5 FRAMES=2000 FER_FLOAT=0
+       FER_RUNAWAY=1``: 0, 8 and 8 frames with every decision wrong at
+       c = 0. No test covers it.

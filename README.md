@@ -310,6 +310,18 @@ Decoder:
   from a run on other frames, made before the offset existed. The offsets
   were chosen from two points a code at 2,000 to 4,000 frames, and offsets
   above 2 were not run on the smaller codes.
+- A failing frame can end with every decision wrong, at c = 0 as at c = 1,
+  because Q' is clipped at 63 in the variable-node step (design-review row
+  43). On gf64 at c = 0, 8 of 304 failed frames at 1.25 dB and 8 of 11 at
+  1.5 dB ended so, out of 2,000 a point (`make fer VARIANT=gf64
+  EBN0=1.0,1.25,1.5 FRAMES=2000 FER_FLOAT=0 FER_RUNAWAY=1`), as did a frame
+  of `make dmrtlfer` at 1.6 dB, in the RTL and the model alike. The frame is
+  reported unconverged. A probe of the model that kept Q' at 7 bits for the
+  update alone ran away on none of these frames and lowered the FER at
+  1.5 dB from 0.004 to 0.001, so it may also close most of gf64's gap, but
+  the change has not been made in the specification, the model or the RTL,
+  and the gf64 tables' choice of c = 0, whose reason was this runaway, is
+  to be made again with it.
 - Both builds keep the 1 ns margin after repair, but because the synthesis
   tool trades the slack beyond it for area, `make synth` shows that the
   margin holds and not how much more the logic could give. The APB read of
