@@ -167,6 +167,7 @@ fi
 
 {
   echo "design: $top, $sim_list with ${swapped[*]} as macros ($list)"
+  echo "modules built in place with their borders kept: ${SYNTH_KEEP_MODULES:-none}"
   awk '{ printf "clock: %s, %.3f ns (%.1f MHz)\n", $1, $2, 1000 / $2 }' "$out/clocks.txt"
   echo "corner: slow (1.08 V, 125 C), constraints $sdc"
   echo "setup: $verdict"

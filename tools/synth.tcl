@@ -32,6 +32,11 @@ foreach line [split [read $channel] \n] {
   }
 }
 close $channel
+
+# modules built in place with their borders kept, where a list is given
+if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne {}} {
+  set_keep_hierarchy -in_place $::env(SYNTH_KEEP_MODULES)
+}
 read_rtl -top $top $sources
 read_sdc $sdc
 
