@@ -145,10 +145,17 @@ $(BUILD)/pnr/%/synth/summary.txt: $$(BUILD)/reduced/$$(call pnr_variant,$$*)/rtl
     $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
 	SYNTH_STAGES=$(@D)/stages $(SYNTH_RUN) $(notdir $*) $< syn/fk_nbldpc_synth.sdc $(@D)
 
-# the demodulator from its own list
+# The demodulator is built from its own list, with the units that hold its
+# products built in place behind borders that no optimisation crosses. Built
+# flat, the products of the gain, the CORDIC magnitude and the noise sum were
+# left undecided by the equivalence check of the whole within an hour, while
+# each unit alone proves in under two minutes.
+DEMOD_KEEP_MODULES ?= fk_dm_decide fk_dm_out
+
 $(BUILD)/pnr/demod/%/synth/summary.txt: rtl/fk_demod.f $(RTL_SOURCES) syn/fk_nbldpc.sdc \
     syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
-	SYNTH_STAGES=$(@D)/stages $(SYNTH_RUN) $* $< syn/fk_nbldpc_synth.sdc $(@D)
+	SYNTH_STAGES=$(@D)/stages SYNTH_KEEP_MODULES='$(DEMOD_KEEP_MODULES)' \
+	  $(SYNTH_RUN) $* $< syn/fk_nbldpc_synth.sdc $(@D)
 
 $(BUILD)/pnr/%/summary.txt: $(BUILD)/pnr/%/synth/summary.txt $(PNR_INPUTS)
 	$(PNR_RUN) $(notdir $*) $(<D)/$(notdir $*).v syn/config.mk $(@D)
