@@ -17,6 +17,7 @@ budget=${EQUIV_BUDGET:-3600}
 memory=${EQUIV_MEMORY_GB:-16}
 reset=${EQUIV_RESET:-}
 reset_cycles=${EQUIV_RESET_CYCLES:-4}
+golden_netlist=${EQUIV_GOLDEN_NETLIST:-}
 
 # a check that cannot be carried out ends as the checker's own "could not run"
 fail() {
@@ -39,6 +40,9 @@ libraries=(
 for library in "${libraries[@]}"; do
   [[ -s $library ]] || fail "no library $library"
 done
+if [[ -n $golden_netlist ]]; then
+  [[ -s $golden_netlist ]] || fail "no golden netlist $golden_netlist"
+fi
 
 # The reference has to hold the same macros as the netlist, so a simulation
 # list with its behavioral RAM wrappers is refused.
@@ -95,6 +99,15 @@ awk -v cells="$physical" -v record="$work/in/removed.txt" '
 ' "$netlist" >"$work/in/netlist.v"
 removed=$(sort "$work/in/removed.txt" | paste -sd ',' - | sed 's/,/, /g')
 
+# A netlist as the golden design, such as the synthesized one against the
+# routed one, is compared gate by gate. The reference is still written for its
+# boxes and ports.
+golden=in/ref.v
+if [[ -n $golden_netlist ]]; then
+  cp "$golden_netlist" "$work/in/golden.v"
+  golden=in/golden.v
+fi
+
 # reference, from the repository root like the file lists
 lib_options=()
 for library in "${libraries[@]}"; do
@@ -143,7 +156,7 @@ quote() {
 
 {
   echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['$golden', 'in/ref.v.boxes']"
   echo "  - ['in/netlist.v', 'in/ref.v.boxes']"
   echo "verilog_design1_top: '$top'"
   echo "verilog_design2_top: '$top'"
@@ -154,10 +167,12 @@ quote() {
     echo "reset_cycles: $reset_cycles"
   fi
   echo "golden_x: $golden_x"
-  echo "coarse_cells: true"
+  if [[ -z $golden_netlist ]]; then
+    echo "coarse_cells: true"
+  fi
   echo "clock: $(quote "${clocks[@]}")"
   [[ ${#clocks[@]} -eq 1 ]] || echo "control_rule: off"
-  echo "hints: ['in/stages']"
+  [[ -n $golden_netlist ]] || echo "hints: ['in/stages']"
   echo "budget_wall_s: $budget"
   echo "budget_rss_gb: $memory"
   echo "threads: $threads"
@@ -211,7 +226,7 @@ else
 fi
 
 {
-  echo "design: $top, $list against $netlist"
+  echo "design: $top, ${golden_netlist:-$list} against $netlist"
   echo "verdict: ${verdict:-none}, $meaning (exit $status)"
   echo "claim: ${claim:-none}"
   echo "clocks: ${clocks[*]}"
