@@ -148,8 +148,9 @@ $(BUILD)/pnr/%/synth/summary.txt: $$(BUILD)/reduced/$$(call pnr_variant,$$*)/rtl
 # The demodulator is built from its own list, with the units that hold its
 # products built in place behind borders that no optimisation crosses. Built
 # flat, the products of the gain, the CORDIC magnitude and the noise sum were
-# left undecided by the equivalence check of the whole within an hour, while
-# each unit alone proves in under two minutes.
+# left undecided by the equivalence check of the whole within an hour. Each
+# unit synthesized alone proved in under two minutes, and so did the whole
+# with both kept in place.
 DEMOD_KEEP_MODULES ?= fk_dm_decide fk_dm_out
 
 $(BUILD)/pnr/demod/%/synth/summary.txt: rtl/fk_demod.f $(RTL_SOURCES) syn/fk_nbldpc.sdc \
@@ -164,6 +165,18 @@ $(BUILD)/pnr/%/summary.txt: $(BUILD)/pnr/%/synth/summary.txt $(PNR_INPUTS)
 $(BUILD)/pnr/%/equiv/summary.txt: $(BUILD)/pnr/%/summary.txt tools/equiv.sh
 	$(EQUIV_RUN) $(notdir $*) $(BUILD)/pnr/$*/synth/$(call pnr_list,$*) \
 	  $(BUILD)/pnr/$*/results/ihp-sg13g2/$(notdir $*)/base/6_final.v $(BUILD)/pnr/$*/synth/stages $(@D) clk
+
+# The demodulator's routed netlist is proved in two steps: the synthesized
+# netlist against the RTL, with the inner stages as hints, and the routed
+# netlist against the synthesized one, gate by gate. In one step through the
+# stages the check of the whole ran past 40 minutes without an answer.
+$(BUILD)/pnr/demod/%/equiv/summary.txt: $(BUILD)/pnr/demod/%/summary.txt tools/equiv.sh
+	$(EQUIV_RUN) $* $(BUILD)/pnr/demod/$*/synth/fk_demod_syn.f $(BUILD)/pnr/demod/$*/synth/$*.v \
+	  $(BUILD)/pnr/demod/$*/synth/stages $(@D)/synth clk
+	EQUIV_GOLDEN_NETLIST=$(BUILD)/pnr/demod/$*/synth/$*.v $(EQUIV_RUN) $* \
+	  $(BUILD)/pnr/demod/$*/synth/fk_demod_syn.f \
+	  $(BUILD)/pnr/demod/$*/results/ihp-sg13g2/$*/base/6_final.v \
+	  $(BUILD)/pnr/demod/$*/synth/stages $(@D) clk
 
 # Reduced builds for layout and gate-level simulation: the variant's package
 # with NB_MAX set to REDUCED_NB_MAX, and the variant's list pointing to it.
