@@ -109,7 +109,6 @@ $(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_syn
 PNR_RUNS ?= gf32/fk_nbldpc gf64/fk_ingest gf64/fk_vn_lane gf64/fk_cn_unit demod/fk_demod
 PNR_INPUTS := syn/config.mk syn/fk_nbldpc.sdc $(wildcard syn/*.tcl) tools/pnr.sh tools/pnr_check.sh
 pnr_variant = $(patsubst %/,%,$(dir $1))
-pnr_list = $(if $(filter demod,$(call pnr_variant,$1)),fk_demod_syn.f,rtl_syn.f)
 
 # gate-level test of the full netlist of each variant
 GLS_VARIANTS ?= gf32 gf64
@@ -163,7 +162,7 @@ $(BUILD)/pnr/%/summary.txt: $(BUILD)/pnr/%/synth/summary.txt $(PNR_INPUTS)
 
 # the routed netlist against the RTL of the synthesis list
 $(BUILD)/pnr/%/equiv/summary.txt: $(BUILD)/pnr/%/summary.txt tools/equiv.sh
-	$(EQUIV_RUN) $(notdir $*) $(BUILD)/pnr/$*/synth/$(call pnr_list,$*) \
+	$(EQUIV_RUN) $(notdir $*) $(BUILD)/pnr/$*/synth/rtl_syn.f \
 	  $(BUILD)/pnr/$*/results/ihp-sg13g2/$(notdir $*)/base/6_final.v $(BUILD)/pnr/$*/synth/stages $(@D) clk
 
 # The demodulator's routed netlist is proved in two steps: the synthesized
