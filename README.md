@@ -157,7 +157,8 @@ every unit, the CN store with its SRAM macros among them. The reduced gf64
 top is 820 k cells, so its input buffer (`fk_ingest` with its 48 SRAM
 macros), its VN lane and its CN unit are laid out one by one. The full
 builds' timing is covered by `make synth`, whose estimate includes the wires
-and clock tree of the full size.
+and clock tree of the full size. The demodulator, at 156 k cells, is laid out whole from the
+same configuration and constraints.
 
 ## Measured results
 
@@ -283,15 +284,29 @@ minutes.
 
 | Figure (`make synth`, slow corner, 96 MHz) | fk_demod | Target |
 | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.28 ns | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, with the 1 ns margin held back | -1.61 ns (Farrow, `window_s6` to `t1_part_s7`) | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.23 ns | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, with the 1 ns margin held back | -1.44 ns (Farrow, `window_s6` to `t1_part_s7`) | |
 | Critical path after repair | the argmax row select (`cycle_q` to `best_im_q`) | |
-| Cells (registers), area, macros | 157 k (18.6 k), 4.13 mm², 20 x 2P 256x32 | |
-| Run time on 3 threads, peak memory | 2 minutes, 0.56 GB | |
+| Cells (registers), area, macros | 156 k (18.6 k), 4.13 mm², 20 x 2P 256x32 | |
+| Run time on 8 threads, peak memory | 2.3 minutes, 0.67 GB | |
 
-The demodulator's synthesis ran on the RTL with the correlator and timing
-unit rebuilt for the clock, before the carrier unit kept its chips through a
-restart and before the reset synchronizer took the level of `rst_n`.
+| Figure (`make pnr`, 96 MHz) | fk_demod, whole | Target |
+| --- | --- | --- |
+| Cells (registers), SRAM macros | 178 k (18.6 k), 20 x 2P 256x32 | |
+| Cell area, of which macros; die | 4.28 mm², 1.93 mm²; 2.79 x 2.79 mm | |
+| Unrouted nets, router violations | 0, 0 | 0, 0 |
+| Worst setup slack, slow / fast | +1.68 / +5.04 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.28 / +0.14 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +1.97 / +0.98, +6.92 / +0.40 ns | 0 or more |
+| Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 62,652 compare points, 20 macros at their pins | proved |
+| Flow run time, largest step's memory | 7 minutes, 1.6 GB; the two equivalence steps 2.6 minutes | |
+| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 140 s with a 4 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
+| Control outputs known from the first clock edge to the first handshake (`make gls-dm`) | 4 edges in reset and 7 after release, all known | all known |
+
+Every figure of the demodulator above was measured on the RTL of this tree.
+Its layout synthesizes the decision and output units with their borders kept
+(1.8 % more cells than the flat build of `make synth`), so that the
+equivalence check can decide their products.
 
 ## Known issues
 
@@ -442,11 +457,24 @@ Burst demodulator:
   2.7e12 cycles. DM4 is checked through symbol spacing and the cycle of each
   symbol's results, not by each unit's busy cycles. OVERFLOWS is not read in
   the cycle it counts, and THRESH = 0 and BURST_SYMS = 1 have no burst.
-- No layout, gate-level run or line and branch coverage of the demodulator
-  has been made. Its synthesis keeps the 1 ns margin, with +0.28 ns beyond
-  it on the argmax row select, and like the decoder builds it gives the
-  synthesis tool's warning on a synchronizer's first stage, whose register
-  has not been named.
+- The demodulator's routed netlist is proved equal to its RTL through its
+  synthesized netlist, in two steps, with the decision and output units kept
+  apart in synthesis. Built flat, 314 compare points of the gain, CORDIC and
+  noise-sum products were undecided after 3,600 s, and with the units kept
+  apart the one-step check through the synthesis stages was stopped
+  unfinished after 43 minutes. No fault has been planted in a demodulator
+  netlist to show that either step reports it.
+- Hold at the fast corner is +0.14 ns on the demodulator (a detector history
+  macro's data pin), positive but under the 0.2 ns that repair aims for.
+- The gate-level test of the demodulator compares its ports alone. The
+  symbol and burst records, and the tests `back_to_back`, `requests` and
+  `enable_at_end` that read inside the block, are not run on the netlist.
+- Two cover points of the demodulator are listed gaps: ESTIMATE to SEARCH
+  and ESTIMATE to IDLE, because the control leaves ESTIMATE before any early
+  end of a burst can act. Five saturations (interpolator output, timing
+  rate, the detector's rounded correlation, the derotator's output and the
+  lower bound of the carrier frequency word) are hit by no test, and whether
+  they can be reached has not been analysed.
 - The formal proofs run at one small size (16 rows, four buffer slots, four
   chips a symbol, bursts of up to six symbols), with the symbol information
   and chip strobes from their harnesses. They prove no liveness of the
