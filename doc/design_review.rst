@@ -692,3 +692,13 @@ after it.
      - ``make fer VARIANT=gf64 EBN0=1.0,1.25,1.5 FRAMES=2000 FER_FLOAT=0
        FER_RUNAWAY=1``: 0, 8 and 8 frames with every decision wrong at
        c = 0. No test covers it.
+   * - 44
+     - The equivalence check of the demodulator's routed netlist, built
+       flat, ended without an answer after 3,600 s, with 314 compare points
+       of the gain, CORDIC and noise-sum products undecided, so ``make pnr``
+       failed on it.
+     - Minor
+     - The layout's synthesis keeps the decision and output units apart,
+       and the check runs in two steps: the synthesized netlist against the
+       RTL, then the routed netlist against the synthesized one.
+     - ``make pnr``: both steps proved, 6,582 and 62,652 compare points.
