@@ -48,6 +48,21 @@ GLS_RUN_FLAGS = --seed $(SEED) --threads 1 --status $(GLS_DIR)/status.txt --stat
 GLS_ARGS = +TEST=$(GLS_TEST) +SEED=$(SEED) +CODES=$(TB_CODES) +OUTDIR=$(GLS_DIR)
 GLS_PERIOD_PS = 10416
 
+# compile and run figures of a gate-level run from its time and status files (folder, clock
+# period in ps, target name); a run that ends in a fatal error still has an end time and a run time,
+# and the time file's last line holds the figures
+gls_figures = read elab_s elab_kb < $1/elab.time; \
+	read sim_s sim_kb <<< "$$(tail -n 1 $1/sim.time 2>/dev/null)"; \
+	finish=$$(awk '$$1 == "finish" || $$1 == "fatal" { print $$2 }' $1/status.txt 2>/dev/null); \
+	if [ -n "$$finish" ] && [ -n "$$sim_s" ]; then \
+	  awk -v e=$$elab_s -v ek=$$elab_kb -v s=$$sim_s -v sk=$$sim_kb -v f=$$finish -v p=$2 \
+	    'BEGIN { c = int(f / p); r = (s > e) ? c / (s - e) : 0; \
+	      printf "compile %.0f s in %.1f GB, run with compile %.0f s in %.1f GB, %d cycles, %.0f cycles/s\n", \
+	        e, ek / 1048576, s, sk / 1048576, c, r }'; \
+	else \
+	  echo "FAIL $3: no end time or run time recorded"; status=1; \
+	fi
+
 .PHONY: gls
 
 $(BUILD)/synth/reduced/%/summary.txt: $(BUILD)/reduced/%/rtl.f $(RTL_SOURCES) syn/fk_nbldpc.sdc \
@@ -70,17 +85,7 @@ gls: $(GLS_SYNTH_DIR)/summary.txt
 	env time -f '%e %M' -o $(GLS_DIR)/sim.time poppy sim $(GLS_FLAGS) $(GLS_RUN_FLAGS) \
 	  $(GLS_SOURCES) $(GLS_ARGS) > $$log 2>&1; \
 	rc=$$?; \
-	read elab_s elab_kb < $(GLS_DIR)/elab.time; \
-	read sim_s sim_kb < $(GLS_DIR)/sim.time 2>/dev/null || sim_s=; \
-	finish=$$(awk '$$1 == "finish" { print $$2 }' $(GLS_DIR)/status.txt 2>/dev/null); \
-	if [ -n "$$finish" ] && [ -n "$$sim_s" ]; then \
-	  awk -v e=$$elab_s -v ek=$$elab_kb -v s=$$sim_s -v sk=$$sim_kb -v f=$$finish -v p=$(GLS_PERIOD_PS) \
-	    'BEGIN { c = int(f / p); r = (s > e) ? c / (s - e) : 0; \
-	      printf "compile %.0f s in %.1f GB, run with compile %.0f s in %.1f GB, %d cycles, %.0f cycles/s\n", \
-	        e, ek / 1048576, s, sk / 1048576, c, r }'; \
-	else \
-	  echo "FAIL gls: no end time or run time recorded"; status=1; \
-	fi; \
+	$(call gls_figures,$(GLS_DIR),$(GLS_PERIOD_PS),gls); \
 	known=$$(sed -n 's/^RESULT $(GLS_TEST) control_known_in_reset=\([0-9]*\) control_known_after_release=\([0-9]*\)$$/\1 \2/p' $$log); \
 	if [ $$rc -ne 0 ] || ! grep -q "^TEST $(GLS_TEST) PASSED" $$log || grep -q "^ERROR" $$log; then \
 	  echo "FAIL $(GLS_TEST) on the $(GLS_SIZE) $(VARIANT) netlist (exit $$rc, log $$log)"; \
@@ -164,17 +169,7 @@ gls-dm: $(BUILD)/synth/demod/summary.txt
 	env time -f '%e %M' -o $(GLS_DM_DIR)/sim.time poppy sim $(GLS_DM_FLAGS) $(GLS_DM_RUN_FLAGS) \
 	  $(GLS_DM_SOURCES) +TEST=$(GLS_DM_TEST) > $$log 2>&1; \
 	rc=$$?; \
-	read elab_s elab_kb < $(GLS_DM_DIR)/elab.time; \
-	read sim_s sim_kb <<< "$$(tail -n 1 $(GLS_DM_DIR)/sim.time 2>/dev/null)"; \
-	finish=$$(awk '$$1 == "finish" || $$1 == "fatal" { print $$2 }' $(GLS_DM_DIR)/status.txt 2>/dev/null); \
-	if [ -n "$$finish" ] && [ -n "$$sim_s" ]; then \
-	  awk -v e=$$elab_s -v ek=$$elab_kb -v s=$$sim_s -v sk=$$sim_kb -v f=$$finish -v p=$(GLS_DM_PERIOD_PS) \
-	    'BEGIN { c = int(f / p); r = (s > e) ? c / (s - e) : 0; \
-	      printf "compile %.0f s in %.1f GB, run with compile %.0f s in %.1f GB, %d cycles, %.0f cycles/s\n", \
-	        e, ek / 1048576, s, sk / 1048576, c, r }'; \
-	else \
-	  echo "FAIL gls-dm: no end time or run time recorded"; status=1; \
-	fi; \
+	$(call gls_figures,$(GLS_DM_DIR),$(GLS_DM_PERIOD_PS),gls-dm); \
 	compared=$$(sed -n 's/^NETLIST //p' $$log); \
 	if [ -n "$$compared" ]; then echo "$$compared"; \
 	else echo "FAIL gls-dm: the testbench did not say what it compared"; status=1; fi; \
