@@ -558,58 +558,51 @@ Measured performance
 --------------------
 
 The figures below come from the model at the default configuration. A burst
-through the whole chain takes about 0.3 s of one core, so the chain runs have
-2,000 to 6,000 bursts a point, not the 20,000 that the chain-loss target asks
-for. The missed-burst and marker counts come from runs with ``--acquire 1``
-at 20,000 bursts, in which detection, the signal test and the marker test
-see the same samples as in a chain run of the same seed.
+through the whole chain takes about 0.3 s of one core, so each point of
+20,000 bursts is made of four runs of 5,000 with their own seeds. The
+missed-burst and marker counts at the worst offsets come from runs with
+``--acquire 1`` at 20,000 bursts, in which detection, the signal test and
+the marker test see the same samples as in a chain run of the same seed.
 
-.. list-table:: Chain runs, random offsets (``make dmfer EBN0=x FRAMES=n DMFER_SEED=s``)
+.. list-table:: Chain runs, random offsets, 20,000 bursts a point (``make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s``)
    :header-rows: 1
 
    * - Eb/N0
-     - Bursts (seeds)
+     - Seeds
      - FER, chain
      - FER, ideal metrics
      - Missed
      - Marker errors
      - Symbol error rate
      - Mean A / sigma
-   * - 1.4 dB
-     - 2,000 (15)
-     - 0.164
-     - 0.016
-     - 1
-     - 1
-     - 0.149
-     - 3.43
    * - 1.5 dB
-     - 5,000 (13, 17)
-     - 0.047
-     - 0.0036
-     - 1
-     - 1
+     - 49 to 52
+     - 0.0438
+     - 0.0031
+     - 6
+     - 10
      - 0.140
-     - 3.46
+     - 3.47
    * - 1.6 dB
-     - 6,000 (11, 12)
-     - 0.0108
-     - 0.00067
-     - 2
+     - 41 to 44
+     - 0.00975
+     - 0.0006
      - 3
+     - 8
      - 0.132
      - 3.51
    * - 1.7 dB
-     - 5,000 (14, 16)
-     - 0.0034
-     - 0
-     - 0
-     - 2
+     - 45 to 48
+     - 0.00325
+     - 0.00005
+     - 3
+     - 11
      - 0.124
-     - 3.57
+     - 3.56
 
 Interpolated on the logarithm of the FER, the chain reaches FER 1e-2 at
-1.61 dB and the decoder on ideal metrics at 1.43 dB, a loss of 0.18 dB
+1.60 dB. The decoder on ideal metrics reaches it at 1.43 dB
+(``make fer VARIANT=gf64``, 20,000 frames a point), so the loss is 0.17 dB
 against the target of 1.0 dB. At the worst offsets
 (``make dmfer EBN0=1.6 FRAMES=3000 DMFER_SEED=21 DMFER_ARGS="--corners 1"``)
 the chain FER at 1.6 dB is 0.0157 against 0.00067, with 4 bursts missed and

@@ -464,7 +464,7 @@ ends with one line of figures:
 ``make dmrtlfer EBN0=a,b,c FRAMES=n`` runs the test once per Eb/N0, up to
 CHAIN_JOBS (2) at a time, with SEED = 11 and the logs in
 ``build/chain/fer/``. The defaults are 1.4, 1.6 and 1.8 dB, around the point
-where the chain model reaches FER 1e-2 (1.61 dB), and 6 bursts a point, so
+where the chain model reaches FER 1e-2 (1.60 dB), and 6 bursts a point, so
 that a point takes about five minutes. The whole stream of a run is made
 before it starts, about 0.5 MB a burst, and ``+FRAMES`` is at most 4,096.
 The target does not run the syndrome script.

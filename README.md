@@ -274,7 +274,7 @@ minutes.
 | The same on seeds 1 to 20 (`make test-demod-sweep`) | 418 of 420 passed, 0 failed, 2 listed known issues (`strong_step` on seeds 11 and 15); 190,516 symbols, 3,069 detections and 122,587 beats compared | |
 | Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 121,907 such beats, none early | 57 cycles, the specification's |
 | Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,284 cycles | |
-| Chain on the model, random offsets, 2,000 to 6,000 bursts a point (`make dmfer EBN0=x FRAMES=n DMFER_SEED=s`, the demodulator algorithm chapter's table) | FER 1e-2 at 1.61 dB against 1.43 dB on ideal metrics, a loss of 0.18 dB | loss of 1.0 dB or less at 20,000 bursts a point |
+| Chain on the model, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 49 to 52 at 1.5 dB, 41 to 44 at 1.6 dB, 45 to 48 at 1.7 dB) | FER 4.38e-2, 9.75e-3 and 3.25e-3; FER 1e-2 at 1.60 dB against 1.43 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`), a loss of 0.17 dB; 6, 3 and 3 bursts missed | loss of 1.0 dB or less at 20,000 bursts a point |
 | Chain in RTL on noisy bursts at random offsets, six bursts a point (`make dmrtlfer`, SEED = 11) | 1.4 / 1.6 / 1.8 dB: 0 missed, 1 / 1 / 0 frame errors, 0 mismatches against either model, 7.00 / 4.67 / 3.50 iterations a frame, worst latency 2,151 / 2,151 / 1,214 cycles | |
 | Missed bursts at 1.6 dB, 20,000 bursts (`make dmfer EBN0=1.6 FRAMES=20000 DMFER_SEED=31 DMFER_ARGS="--acquire 1"`, and seed 32 with `--corners 1`) | 2.5e-4 at random offsets, 5.5e-4 at the worst offsets | at most 1e-3 |
 | Marker at a wrong repetition, 20,000 bursts, the same runs and 1.4 dB with seed 33 | 8, 22 and 22 bursts | none (design-review row DM1) |
@@ -421,10 +421,9 @@ Burst demodulator:
   (2e-4 measured), because A / sigma spreads too widely over 8 repetitions.
   A first detection that fails the test loses its burst, since the next
   crossing comes too late for the marker.
-- The chain-loss figure rests on 2,000 to 6,000 bursts a point, not 20,000,
-  because a burst through the whole chain model takes about 0.3 s. The
-  missed-burst and marker counts come from 20,000 bursts in the
-  acquisition-only mode, which stops each burst at its first payload beat.
+- The missed-burst and marker counts at the worst offsets come from 20,000
+  bursts in the acquisition-only mode, which stops each burst at its first
+  payload beat.
 - A +10 dB burst 300 samples after one 12 dB stronger can be detected one to
   2.4 repetitions into its preamble, fail the signal test and be lost, in the
   model as in the RTL (test `strong_step`, seeds 11 and 15 of the sweep, a
