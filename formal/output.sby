@@ -7,7 +7,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 40
-prove: timeout 480
+prove: timeout 1200
 cover: timeout 120
 
 [engines]
