@@ -1283,12 +1283,12 @@ requires two detections. Both compare every record with the model as the other
 tests do.
 
 A run of ``make coverage`` on the data of ``make test-demod-top`` (SEED = 7)
-and ``make test-demod-sweep`` (seeds 1 to 20), 14 tests each, read 292 runs.
-The two runs of ``strong_step`` that failed as a listed known issue (seeds 11
-and 15) wrote no data. The demodulator reached 98.6 % of lines (342 of 347)
-and 99.0 % of branches (475 of 480), and every cover point was hit but the two
-gaps. The points left are saturations that no test reached: the clamps of the
-interpolator output, of the timing loop's rate, of the detector's rounded
-correlation and of the derotator's output, and the lower bound of the carrier
-frequency word in the decision unit. Whether they can be reached has not been
-analysed.
+and ``make test-demod-sweep`` (seeds 1 to 20), 21 tests each, in the
+``.ci/run`` of this tree read 439 runs. The two runs of ``strong_step`` that
+failed as a listed known issue (seeds 11 and 15) wrote no data. The
+demodulator reached 99.1 % of lines (344 of 347) and 99.0 % of branches
+(475 of 480), and every cover point was hit but the two gaps. The points
+left are saturations that no test reached: the clamps of the interpolator
+output and of the detector's rounded correlation, the derotator's output
+clamp and the lower bound of the carrier frequency word in the decision
+unit. Whether they can be reached has not been analysed.

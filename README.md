@@ -475,10 +475,10 @@ Burst demodulator:
   `enable_at_end` that read inside the block, are not run on the netlist.
 - Two cover points of the demodulator are listed gaps: ESTIMATE to SEARCH
   and ESTIMATE to IDLE, because the control leaves ESTIMATE before any early
-  end of a burst can act. Five saturations (interpolator output, timing
-  rate, the detector's rounded correlation, the derotator's output and the
-  lower bound of the carrier frequency word) are hit by no test, and whether
-  they can be reached has not been analysed.
+  end of a burst can act. Four saturations (interpolator output, the
+  detector's rounded correlation, the derotator's output and the lower bound
+  of the carrier frequency word) are hit by no test, and whether they can be
+  reached has not been analysed.
 - The formal proofs run at one small size (16 rows, four buffer slots, four
   chips a symbol, bursts of up to six symbols), with the symbol information
   and chip strobes from their harnesses. They prove no liveness of the
