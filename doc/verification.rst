@@ -1128,13 +1128,11 @@ Results
        ``long_bursts``: 2,071 repetitions and symbols and 2,016 beats
        compared in 268,735 cycles. Shortest symbol 127 cycles at one sample a
        clock.
-   * - ``make test-demod-sweep`` (seeds 1 to 20, 19 tests each)
-     - 378 of 380 passed, 0 failed, 2 listed known issues (``strong_step``
-       on seeds 11 and 15), 5 minutes 12 s on one job. The 380 runs
-       compared 184,576 repetitions and symbols, 2,943 detections and
-       118,808 beats (40 stand-ins). 118,048 beats were valid at exactly
-       T_in + 57 with the buffer empty, and 80 behind pending beats, none
-       early.
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 21 tests each)
+     - 418 of 420 passed, 0 failed, 2 listed known issues (``strong_step``
+       on seeds 11 and 15). The 420 runs compared 190,516 repetitions and
+       symbols, 3,069 detections and 122,587 beats, and 121,907 beats were
+       valid at exactly T_in + 57 with the buffer empty, none early.
    * - The same, tests ``thresh``, ``status_load``, ``long_bursts``,
        ``extremes``, ``late_detect``, ``counter_load`` and ``short_gap``
        (seeds 1 to 20)
