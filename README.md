@@ -252,7 +252,7 @@ machine with other jobs, so their run times are upper figures.
 | Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.3 % | 98.6 % / 98.6 % | 90 % each |
 | The same for the demodulator, from its top-level run and seed sweep (`make coverage`) | 99.1 % / 99.0 % (344 of 347 lines, 475 of 480 branches) | | 90 % each |
 | Test-plan cover points hit (`make coverage`) | every point of the decoder; every point of the demodulator but the two listed gaps | | every point hit or listed |
-| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs took 6 minutes | | |
+| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs (ten runs, all passed) took 3.7 minutes on the final tree | | |
 | Mutants (`make mutants`) | 26 of 30 killed, 2 proved equivalent, 2 waived | | at most 2 waived |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores | 40.7 minutes for all fourteen steps, on a machine loaded by other jobs; formal failed there by its time limit (see below), every other step passed | | 30 minutes |
 
@@ -266,8 +266,8 @@ runs read) and the sixty mutants (54 killed, the decoder's two proved
 equivalent and two waived, the demodulator's two waived). The machine was
 loaded by other runs at the same time, so the builds took 33 minutes each
 against 14 in the run before, and the output proof of `make formal` ran past
-its 8-minute limit, where it takes about 5.5 minutes alone. That limit is now
-20 minutes. The formal figure above comes from the run before.
+its 8-minute limit, where it takes 2.3 minutes alone. That limit is now 20
+minutes, and `make formal` passed on the final tree.
 
 ### Burst demodulator
 
