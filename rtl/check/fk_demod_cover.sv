@@ -52,24 +52,43 @@ module fk_demod_cover
     return address[APB_ADDR_W-1:2];
   endfunction
 
+  // words of the package's register addresses
+  localparam word_t W_ID = word_of(ADDR_ID);
+  localparam word_t W_CTRL = word_of(ADDR_CTRL);
+  localparam word_t W_BURST_SYMS = word_of(ADDR_BURST_SYMS);
+  localparam word_t W_CODE_SLOT = word_of(ADDR_CODE_SLOT);
+  localparam word_t W_PRE_REPS = word_of(ADDR_PRE_REPS);
+  localparam word_t W_DET_REPS = word_of(ADDR_DET_REPS);
+  localparam word_t W_PULL_REPS = word_of(ADDR_PULL_REPS);
+  localparam word_t W_AMP_REPS = word_of(ADDR_AMP_REPS);
+  localparam word_t W_THRESH = word_of(ADDR_THRESH);
+  localparam word_t W_TIMING_ACQ = word_of(ADDR_TIMING_ACQ);
+  localparam word_t W_TIMING_TRK = word_of(ADDR_TIMING_TRK);
+  localparam word_t W_CARRIER_ACQ = word_of(ADDR_CARRIER_ACQ);
+  localparam word_t W_CARRIER_TRK = word_of(ADDR_CARRIER_TRK);
+  localparam word_t W_STATUS = word_of(ADDR_STATUS);
+  localparam word_t W_GAIN = word_of(ADDR_GAIN);
+  localparam word_t W_DETECTS = word_of(ADDR_DETECTS);
+  localparam word_t W_OVERFLOWS = word_of(ADDR_OVERFLOWS);
+
   // register map of the interface chapter
   function automatic logic word_mapped(word_t word);
-    return word <= 10'd12 || (word >= 10'd16 && word <= 10'd20) ||
-        (word >= 10'd24 && word <= 10'd27);
+    return word <= W_CARRIER_TRK || (word >= W_STATUS && word <= W_GAIN) ||
+        (word >= W_DETECTS && word <= W_OVERFLOWS);
   endfunction
 
   function automatic logic word_read_only(word_t word);
-    return word == 10'd0 || word >= 10'd16;
+    return word == W_ID || word >= W_STATUS;
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] field_mask(word_t word);
     case (word)
-      10'd1, 10'd3: return 32'h1;
-      10'd2: return 32'h3FF;
-      10'd4: return 32'h3F;
-      10'd5, 10'd6, 10'd7: return 32'hF;
-      10'd8: return 32'hFFFF;
-      10'd9, 10'd10, 10'd11, 10'd12: return 32'h1F0F_1F0F;
+      W_CTRL, W_CODE_SLOT: return 32'h1;
+      W_BURST_SYMS: return 32'h3FF;
+      W_PRE_REPS: return 32'h3F;
+      W_DET_REPS, W_PULL_REPS, W_AMP_REPS: return 32'hF;
+      W_THRESH: return 32'hFFFF;
+      W_TIMING_ACQ, W_TIMING_TRK, W_CARRIER_ACQ, W_CARRIER_TRK: return 32'h1F0F_1F0F;
       default: return '0;
     endcase
   endfunction
@@ -106,11 +125,11 @@ module fk_demod_cover
       amp_reps_q <= REPS_W'(AMP_REPS_DEFAULT);
     end else if (write_taken) begin
       case (word)
-        10'd1: enable_q <= pwdata[0];
-        10'd4: pre_reps_q <= pwdata[PRE_REPS_W-1:0];
-        10'd5: det_reps_q <= pwdata[REPS_W-1:0];
-        10'd6: pull_reps_q <= pwdata[REPS_W-1:0];
-        10'd7: amp_reps_q <= pwdata[REPS_W-1:0];
+        W_CTRL: enable_q <= pwdata[0];
+        W_PRE_REPS: pre_reps_q <= pwdata[PRE_REPS_W-1:0];
+        W_DET_REPS: det_reps_q <= pwdata[REPS_W-1:0];
+        W_PULL_REPS: pull_reps_q <= pwdata[REPS_W-1:0];
+        W_AMP_REPS: amp_reps_q <= pwdata[REPS_W-1:0];
         default: ;
       endcase
     end
@@ -124,10 +143,10 @@ module fk_demod_cover
   int unsigned amp;
 
   always_comb begin
-    pre = (word == 10'd4) ? int'(field) : int'(pre_reps_q);
-    det = (word == 10'd5) ? int'(field) : int'(det_reps_q);
-    pull = (word == 10'd6) ? int'(field) : int'(pull_reps_q);
-    amp = (word == 10'd7) ? int'(field) : int'(amp_reps_q);
+    pre = (word == W_PRE_REPS) ? int'(field) : int'(pre_reps_q);
+    det = (word == W_DET_REPS) ? int'(field) : int'(det_reps_q);
+    pull = (word == W_PULL_REPS) ? int'(field) : int'(pull_reps_q);
+    amp = (word == W_AMP_REPS) ? int'(field) : int'(amp_reps_q);
 
     causes = '0;
     causes[R_UNMAPPED] = !word_mapped(word);
@@ -135,17 +154,17 @@ module fk_demod_cover
     causes[R_STROBE] = pstrb != 4'hF;
     causes[R_RESERVED] = word_mapped(word) && !word_read_only(word) &&
         (pwdata & ~field_mask(word)) != '0;
-    causes[R_BURST_SYMS_ZERO] = word == 10'd2 && field == '0;
-    causes[R_BURST_SYMS_ABOVE] = word == 10'd2 && field > BURST_SYMS_MAX;
-    causes[R_DET_REPS_ZERO] = word == 10'd5 && field == '0;
-    causes[R_PULL_REPS_ZERO] = word == 10'd6 && field == '0;
-    causes[R_AMP_REPS_ZERO] = word == 10'd7 && field == '0;
-    causes[R_SUM_PRE] = word == 10'd4 && sum_short(pre, det, pull, amp);
-    causes[R_SUM_DET] = word == 10'd5 && sum_short(pre, det, pull, amp);
-    causes[R_SUM_PULL] = word == 10'd6 && sum_short(pre, det, pull, amp);
-    causes[R_SUM_AMP] = word == 10'd7 && sum_short(pre, det, pull, amp);
-    causes[R_DET_REPS_ENABLED] = word == 10'd5 && enable_q;
-    causes[R_ENABLE_RUNNING] = word == 10'd1 && pwdata[0] && !enable_q &&
+    causes[R_BURST_SYMS_ZERO] = word == W_BURST_SYMS && field == '0;
+    causes[R_BURST_SYMS_ABOVE] = word == W_BURST_SYMS && field > BURST_SYMS_MAX;
+    causes[R_DET_REPS_ZERO] = word == W_DET_REPS && field == '0;
+    causes[R_PULL_REPS_ZERO] = word == W_PULL_REPS && field == '0;
+    causes[R_AMP_REPS_ZERO] = word == W_AMP_REPS && field == '0;
+    causes[R_SUM_PRE] = word == W_PRE_REPS && sum_short(pre, det, pull, amp);
+    causes[R_SUM_DET] = word == W_DET_REPS && sum_short(pre, det, pull, amp);
+    causes[R_SUM_PULL] = word == W_PULL_REPS && sum_short(pre, det, pull, amp);
+    causes[R_SUM_AMP] = word == W_AMP_REPS && sum_short(pre, det, pull, amp);
+    causes[R_DET_REPS_ENABLED] = word == W_DET_REPS && enable_q;
+    causes[R_ENABLE_RUNNING] = word == W_CTRL && pwdata[0] && !enable_q &&
         ctrl_state != STATE_IDLE;
   end
 
