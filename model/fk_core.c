@@ -315,11 +315,15 @@ int fk_decode_opt(const fk_field_t *field, const fk_code_t *code, int recover, i
         if (qv[a] < qv[best]) best = a;
       }
       zref[j] = best;
+      /* Q' of 7 bits for the update; the CN input takes it clipped at 63 */
       for (int a = 0; a < q; a++) {
         int delta = qv[a] - qv[best];
-        qprime[j][a] = delta > 63 ? 63 : delta;
+        qprime[j][a] = delta > 127 ? 127 : delta;
       }
-      for (int e = 0; e < q; e++) qs[j][e] = (3 * qprime[j][e ^ best] + 2) >> 2;
+      for (int e = 0; e < q; e++) {
+        int clipped = qprime[j][e ^ best] > 63 ? 63 : qprime[j][e ^ best];
+        qs[j][e] = (3 * clipped + 2) >> 2;
+      }
     }
 
     /* check-node step */

@@ -111,8 +111,8 @@ def decode(table, chan, imax, tau):
             rold = recover(q, old[1], old[2][j], j, offset) if old else [0] * q
             qv = [post[n][a] - rold[a] for a in range(q)]
             zj = qv.index(min(qv))
-            qp = [min(63, v - qv[zj]) for v in qv]
-            qs = [(3 * qp[e ^ zj] + 2) >> 2 for e in range(q)]
+            qp = [min(127, v - qv[zj]) for v in qv]
+            qs = [(3 * min(63, qp[e ^ zj]) + 2) >> 2 for e in range(q)]
             lanes.append((n, addr, zj, qp, qs))
         theta, entries, zstar = check_node(q, l, [x[4] for x in lanes], [x[2] for x in lanes])
         stored[row] = (theta, entries, zstar)
