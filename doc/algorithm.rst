@@ -93,12 +93,17 @@ on first touch) and R_old,j the C2V message recovered from the old message:
 
 1. Q_j(a) = L_j(a) - R_old,j(a), a signed value.
 2. The reference symbol z_j is the smallest a at which Q_j(a) is minimal.
-3. Q'_j(a) = min(63, Q_j(a) - Q_j(z_j)), 6 bits unsigned. Q'_j(z_j) is zero.
+3. Q'_j(a) = min(127, Q_j(a) - Q_j(z_j)), 7 bits unsigned. Q'_j(z_j) is zero.
 4. In the delta domain, Qd_j(e) = Q'_j(e + z_j). Qd_j(0) is zero.
-5. The CN input is Qs_j(e) = (3 Qd_j(e) + 2) >> 2, which applies the 0.75
-   scale rounded half up. Its largest value is 47.
+5. The CN input is Qs_j(e) = (3 min(63, Qd_j(e)) + 2) >> 2, which clips the
+   V2C value to a 6-bit message and applies the 0.75 scale rounded half up.
+   Its largest value is 47.
 
-Q'_j, unscaled, is what the LLR update adds to. Only the CN input is scaled.
+Q'_j, unscaled and of 7 bits, is what the LLR update adds to. Only the CN
+input is clipped to 6 bits and scaled. A Q' clipped at 63 for the update as
+well would drop the channel value and the other block rows' messages from a
+saturated a posteriori value, and a failed frame could then end with every
+decision wrong (section Sources of the error-rate loss).
 
 Check-node step
 ---------------
@@ -295,9 +300,8 @@ For every lane j, with R_new,j the recovery of the new message:
 
     L_new,j(a) = min(127, Q'_j(a) + R_new,j(a))
 
-Q'_j is at most 63 and R_new,j at most 47 + c, so a write-back is at most
-110 + c, never above 117, and the clamp never acts. The channel clamp at 127 does not change any
-V2C value either, because Q' saturates at 63 first.
+Q'_j is at most 127 and R_new,j at most 47 + c, so the clamp at 127 acts
+where a symbol far from the reference meets a large message.
 
 L_new,j is written back as the a posteriori LLR of n_j. The hard decision of
 n_j is z_j if L_new,j(z_j) is minimal, and otherwise the smallest a at which
