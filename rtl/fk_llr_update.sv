@@ -8,7 +8,7 @@ module fk_llr_update
     input  layer_desc_t              pipe_llr_desc_s1,
     output llr_vec_t    [NB_MAX-1:0] llr_vn_post_s2,
     input  layer_desc_t              pipe_llr_desc_s4,
-    input  msg_vec_t    [NB_MAX-1:0] vn_llr_v2c_s4,
+    input  llr_vec_t    [NB_MAX-1:0] vn_llr_v2c_s4,
     input  sym_t        [NB_MAX-1:0] vn_llr_zref_s4,
     input  cn_write_t                cn_llr_write_s7,
     input  layer_desc_t              pipe_llr_desc_s8,
@@ -24,11 +24,11 @@ module fk_llr_update
   logic     [NB_MAX-1:0] active_s6;
   logic     [NB_MAX-1:0] active_s7;
 
-  msg_vec_t [NB_MAX-1:0] v2c_normal_s4;
-  msg_vec_t [NB_MAX-1:0] v2c_s5;
-  msg_vec_t [NB_MAX-1:0] v2c_s6;
-  msg_vec_t [NB_MAX-1:0] v2c_s7;
-  msg_vec_t [NB_MAX-1:0] v2c_s8;
+  llr_vec_t [NB_MAX-1:0] v2c_normal_s4;
+  llr_vec_t [NB_MAX-1:0] v2c_s5;
+  llr_vec_t [NB_MAX-1:0] v2c_s6;
+  llr_vec_t [NB_MAX-1:0] v2c_s7;
+  llr_vec_t [NB_MAX-1:0] v2c_s8;
   sym_t     [NB_MAX-1:0] zref_s5;
   sym_t     [NB_MAX-1:0] zref_s6;
   sym_t     [NB_MAX-1:0] zref_s7;
@@ -65,7 +65,7 @@ module fk_llr_update
   // D2N of the V2C in S4, so that the delay line carries it in the order of the memory
   for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_d2n
     fk_xor_permute #(
-        .WIDTH(MSG_W)
+        .WIDTH(LLR_W)
     ) u_d2n (
         .data_in (vn_llr_v2c_s4[lane]),
         .shift   (vn_llr_zref_s4[lane]),
@@ -137,9 +137,11 @@ module fk_llr_update
         .c2v    (c2v_new_s8)
     );
 
-    // two 6-bit values stay below 127, so the sum needs no clamp
+    // update, clamped at LLR_MAX
     for (genvar x = 0; x < Q; x++) begin : g_sum
-      assign llr_new_s8[lane][x] = llr_t'(v2c_s8[lane][x]) + llr_t'(c2v_new_s8[x]);
+      logic [LLR_W:0] sum;
+      assign sum = {1'b0, v2c_s8[lane][x]} + (LLR_W + 1)'(c2v_new_s8[x]);
+      assign llr_new_s8[lane][x] = (sum > (LLR_W + 1)'(LLR_MAX)) ? llr_t'(LLR_MAX) : sum[LLR_W-1:0];
     end
 
     // a posteriori bank

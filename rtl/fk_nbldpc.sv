@@ -55,7 +55,7 @@ module fk_nbldpc
   llr_vec_t [NB_MAX-1:0] llr_vn_post_s2;
   sym_t [NB_MAX-1:0] vn_all_zref_s4;
   msg_vec_t [NB_MAX-1:0] vn_cn_v2c_s4;
-  msg_vec_t [NB_MAX-1:0] vn_llr_v2c_s4;
+  llr_vec_t [NB_MAX-1:0] vn_llr_v2c_s4;
   sym_t cn_term_theta_s4;
   cn_write_t cn_all_write_s7;
   llr_write_t llr_term_write_s8;

@@ -16,7 +16,7 @@ module fk_vn_lane
     input  llr_vec_t    llr_vn_post_s2,
     output sym_t        vn_all_zref_s4,
     output msg_vec_t    vn_cn_v2c_s4,
-    output msg_vec_t    vn_llr_v2c_s4
+    output llr_vec_t    vn_llr_v2c_s4
 );
 
   // the 1-MF works on groups of eight and ends in S2
@@ -50,8 +50,8 @@ module fk_vn_lane
   total_t   [     Q-1:0] total_s3;
   total_t                total_min_s3;
   sym_t                  zref_s3;
-  msg_vec_t              norm_s3;
-  msg_vec_t              delta_s3;
+  llr_vec_t              norm_s3;
+  llr_vec_t              delta_s3;
   msg_vec_t              scaled_s3;
 
   assign active_s1 = pipe_vn_desc_s1.valid && pipe_vn_desc_s1.lane_en[LANE];
@@ -148,26 +148,28 @@ module fk_vn_lane
     end
   end
 
-  // normalization and saturation
+  // normalization, saturated at LLR_MAX
   for (genvar x = 0; x < Q; x++) begin : g_norm
     total_t excess;
     assign excess = total_s3[x] - total_min_s3;
-    assign norm_s3[x] = (excess > total_t'(MSG_MAX)) ? msg_t'(MSG_MAX) : excess[MSG_W-1:0];
+    assign norm_s3[x] = (excess > total_t'(LLR_MAX)) ? llr_t'(LLR_MAX) : excess[LLR_W-1:0];
   end
 
   // N2D
   fk_xor_permute #(
-      .WIDTH(MSG_W)
+      .WIDTH(LLR_W)
   ) u_n2d (
       .data_in (norm_s3),
       .shift   (zref_s3),
       .data_out(delta_s3)
   );
 
-  // 0.75 scale rounded half up
+  // clip at MSG_MAX, then the 0.75 scale rounded half up
   for (genvar e = 0; e < Q; e++) begin : g_scale
+    msg_t                clipped;
     logic [TRIPLE_W-1:0] tripled;
-    assign tripled = {2'b00, delta_s3[e]} + {1'b0, delta_s3[e], 1'b0} + TRIPLE_W'(2);
+    assign clipped = (delta_s3[e] > llr_t'(MSG_MAX)) ? msg_t'(MSG_MAX) : delta_s3[e][MSG_W-1:0];
+    assign tripled = {2'b00, clipped} + {1'b0, clipped, 1'b0} + TRIPLE_W'(2);
     assign scaled_s3[e] = msg_t'(tripled >> 2);
   end
 

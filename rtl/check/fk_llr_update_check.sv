@@ -11,27 +11,44 @@ module fk_llr_update_check
     input sym_t        [     L-1:0] cn_write_sym_s7,
     input logic                     live_s8,
     input logic        [NB_MAX-1:0] lane_write_s8,
+    input llr_vec_t    [NB_MAX-1:0] v2c_s8,
+    input sym_t        [NB_MAX-1:0] zref_s8,
     input llr_vec_t    [NB_MAX-1:0] llr_new_s8
 );
 
-  // Q' is at most MSG_MAX and a C2V value at most the largest scaled V2C plus the slot's
-  // recovery offset, so a write stays below LLR_MAX.
+  // A new C2V value is at most the largest scaled V2C plus the slot's recovery
+  // offset, so a write is Q' plus at most that much, clamped at LLR_MAX.
   localparam int unsigned SCALED_MAX = (3 * MSG_MAX + 2) >> 2;
-  localparam int unsigned WRITE_MAX = MSG_MAX + SCALED_MAX;
 
   logic checking;
   logic cn_valid_s8;
   logic live_expected_s8;
   logic written_in_range_s8;
+  logic reference_zero_s8;
   logic symbols_distinct_s7;
 
-  function automatic logic written_in_range(logic [NB_MAX-1:0] lane_write,
+  function automatic logic written_in_range(logic [NB_MAX-1:0] lane_write, llr_vec_t [NB_MAX-1:0] v2c,
                                             llr_vec_t [NB_MAX-1:0] llr, recover_t recover);
+    int low;
+    int high;
     for (int lane = 0; lane < NB_MAX; lane++) begin
       for (int a = 0; a < Q; a++) begin
-        if (lane_write[lane] && int'(llr[lane][a]) > WRITE_MAX + int'(recover)) begin
+        low  = int'(v2c[lane][a]);
+        high = low + SCALED_MAX + int'(recover);
+        high = (high > LLR_MAX) ? LLR_MAX : high;
+        if (lane_write[lane] && (int'(llr[lane][a]) < low || int'(llr[lane][a]) > high)) begin
           return 1'b0;
         end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic reference_zero(logic [NB_MAX-1:0] lane_write, llr_vec_t [NB_MAX-1:0] v2c,
+                                          sym_t [NB_MAX-1:0] zref);
+    for (int lane = 0; lane < NB_MAX; lane++) begin
+      if (lane_write[lane] && v2c[lane][zref[lane]] != '0) begin
+        return 1'b0;
       end
     end
     return 1'b1;
@@ -63,7 +80,8 @@ module fk_llr_update_check
   end
 
   assign live_expected_s8    = layer_live(pipe_llr_desc_s8, term_all_stops);
-  assign written_in_range_s8 = written_in_range(lane_write_s8, llr_new_s8, recover_s8);
+  assign written_in_range_s8 = written_in_range(lane_write_s8, v2c_s8, llr_new_s8, recover_s8);
+  assign reference_zero_s8   = reference_zero(lane_write_s8, v2c_s8, zref_s8);
   assign symbols_distinct_s7 = symbols_distinct(cn_write_sym_s7);
 
   // writes
@@ -76,6 +94,10 @@ module fk_llr_update_check
 
   a_write_range :
   assert property (@(posedge clk) disable iff (!rst_n || !checking) written_in_range_s8);
+
+  // Q' of the reference symbol, in the order of the memory
+  a_reference_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) reference_zero_s8);
 
   // new message
   a_cn_agrees :
@@ -98,5 +120,7 @@ bind fk_llr_update fk_llr_update_check u_llr_update_check (
     .cn_write_sym_s7  (cn_llr_write_s7.msg.sym),
     .live_s8          (live_s8),
     .lane_write_s8    (lane_write_s8),
+    .v2c_s8           (v2c_s8),
+    .zref_s8          (zref_s8),
     .llr_new_s8       (llr_new_s8)
 );

@@ -12,7 +12,7 @@ module fk_vn_lane_check
     input logic [GROUPS-1:0] group_winner_s2,
     input logic              active_s3,
     input msg_vec_t          vn_cn_v2c_s4,
-    input msg_vec_t          vn_llr_v2c_s4
+    input llr_vec_t          vn_llr_v2c_s4
 );
 
   localparam int unsigned SCALED_MAX = (3 * MSG_MAX + 2) >> 2;
@@ -31,9 +31,12 @@ module fk_vn_lane_check
     return 1'b1;
   endfunction
 
-  function automatic logic scale_matches(msg_vec_t delta, msg_vec_t scaled);
+  // the CN value is the update value clipped to a message, then scaled
+  function automatic logic scale_matches(llr_vec_t delta, msg_vec_t scaled);
+    int clipped;
     for (int e = 0; e < Q; e++) begin
-      if (int'(scaled[e]) != (3 * int'(delta[e]) + 2) / 4) begin
+      clipped = (int'(delta[e]) > MSG_MAX) ? MSG_MAX : int'(delta[e]);
+      if (int'(scaled[e]) != (3 * clipped + 2) / 4) begin
         return 1'b0;
       end
     end
