@@ -41,7 +41,8 @@ Units
      - Registers that carry the layer descriptor from S0 to the later stages.
    * - Variable-node lane
      - ``fk_vn_lane`` (Nb max)
-     - Old C2V recovery, subtraction, 1-MF, normalization, N2D, 0.75 scale.
+     - Old C2V recovery, subtraction, 1-MF, normalization, N2D, clip and
+       0.75 scale.
    * - C2V recovery
      - ``fk_c2v_recover``
      - The recovery rule of the decoding-algorithm chapter, with the code
@@ -90,8 +91,8 @@ S0 never stalls. Signal names end in the stage in which they are valid.
      - A posteriori data, or first-touch data on a first-touch layer.
        Subtraction, 1-MF compares and select.
    * - S3
-     - Normalization, saturation, N2D, 0.75 scale. Lane outputs registered at
-       the end of S3.
+     - Normalization, saturation at 127, N2D, clip at 63 and 0.75 scale.
+       Lane outputs registered at the end of S3.
    * - S4
      - theta, 2-MF first stage. Decision array read and comparison with the
        reference symbols for the layer validity. D2N of the unscaled V2C for
@@ -108,8 +109,8 @@ S0 never stalls. Signal names end in the stage in which they are valid.
        observation point.
    * - S8
      - New C2V, recovered with z* = z_j + theta of each lane and so already
-       in the normal domain, and update. A posteriori write at the end of S8
-       and the observation point.
+       in the normal domain, and update clamped at 127. A posteriori write at
+       the end of S8 and the observation point.
    * - S9
      - Hard decision, first half of the argmin.
    * - S10
@@ -138,9 +139,21 @@ The 1-MF splits the q symbols into groups of eight. In S2 each group compares
 all pairs of its members at once and selects its minimum one-hot, and the
 group minima are then compared in the same way. The winner among the groups
 selects the least group minimum and the reference symbol, which are registered
-at the end of S2 with the q values of Q. S3 normalizes, saturates, permutes and
-scales. In every compare a tie goes to the lower index, so the reference symbol
-is the smallest symbol at the minimum.
+at the end of S2 with the q values of Q. In every compare a tie goes to the
+lower index, so the reference symbol is the smallest symbol at the minimum.
+
+S3 subtracts the least value from each of the q values, saturates the result
+at LLR_MAX (127) and permutes the 7-bit values Q' into the delta domain. The
+permuted vector is registered as the update's V2C (``vn_llr_v2c_s4``). The
+check node's input saturates each permuted value at MSG_MAX (63) and scales it
+by 0.75, rounded half up, to at most 47 (``vn_cn_v2c_s4``). A saturation acts
+on each value alone, so it gives the same result before or after the
+permutation, and one 7-bit permutation serves both outputs. A second 6-bit
+permutation of values clipped before it would leave one OR gate out of the
+path to the scale's adder, at the cost of 6 q log2(q) more 2:1 multiplexers a
+lane, against q log2(q) multiplexers and 6 q OR gates for the single 7-bit
+permutation. The lane's critical stage is S2, not S3, so S3 takes the single
+permutation.
 
 Check-node unit
 ---------------
@@ -169,6 +182,34 @@ nor do two pairs with a common member, nor a pair and one of its members, and
 those tests are not built. S7 counts the entry slot
 of each valid candidate, looks up m1 of the pair symbols and drives the store
 write.
+
+LLR update
+----------
+
+In S4 each lane's V2C is permuted back to the normal domain (D2N), so that
+the delay line carries Q'_j(a) in the order of the memory. The delay line
+registers the 7-bit vector and the reference symbol of every lane at the ends
+of S4 to S7, each stage enabled by the lane's own enable, and S8 reads the
+last stage. It holds 4 x Nb max x q x 7 bits. Q' of 7 bits adds 4 x Nb max x q
+registers to what a 6-bit Q' needed, and the lane outputs another Nb max x q:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers added by the 7-bit Q'
+     - gf32
+     - gf64
+   * - Delay line, 4 x Nb max x q
+     - 3,840
+     - 4,096
+   * - Lane output ``vn_llr_v2c_s4``, Nb max x q
+     - 960
+     - 1,024
+
+S8 recovers the new C2V of each lane, at most 47 + c for a recovery offset c,
+and adds Q'. The sum is 8 bits wide and is saturated at LLR_MAX (127) before
+the write, because Q' of a symbol far from the reference can be 127 itself.
+The observation point ``llr_term_write_s8`` carries the written 7-bit values.
 
 Inter-unit signals
 ------------------
@@ -236,11 +277,11 @@ which each is valid:
    * - ``vn_cn_v2c_s4``
      - ``msg_vec_t [Nb max]``
      - lanes, CN
-     - Scaled delta-domain V2C, entry 0 zero.
+     - Delta-domain V2C clipped at 63 and scaled, entry 0 zero.
    * - ``vn_llr_v2c_s4``
-     - ``msg_vec_t [Nb max]``
+     - ``llr_vec_t [Nb max]``
      - lanes, update
-     - Unscaled delta-domain V2C.
+     - Delta-domain Q' of 7 bits, unscaled, saturated at 127, entry 0 zero.
    * - ``cn_term_theta_s4``
      - ``sym_t``
      - CN, term
