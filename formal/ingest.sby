@@ -1,4 +1,5 @@
-# full proof by k-induction of depth 4, and covers of a whole frame and of slot reuse
+# full proof by k-induction of depth 4, and covers of a whole frame, of slot reuse and of a
+# first-touch read of a symbol from the last beat
 [tasks]
 prove
 cover
@@ -8,7 +9,7 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 30
-timeout 120
+timeout 300
 
 [engines]
 smtbmc yices
