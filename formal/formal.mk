@@ -1,4 +1,4 @@
-FORMAL_JOBS := hazard ingest output dm_out dm_ctrl
+FORMAL_JOBS := hazard ingest ingest_metric output dm_out dm_ctrl
 FORMAL_RUNS := $(foreach job,$(FORMAL_JOBS),$(job)_prove $(job)_cover)
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_DM_PKG := $(FORMAL_DIR)/fk_dm_pkg.sv
