@@ -661,13 +661,18 @@ Formal proofs
 -------------
 
 ``make formal`` proves properties of both blocks with SymbiYosys, each at one
-small size. Each property is also a concurrent assertion in a bound checker,
-which the Verilator tests run. ``make sim-event`` runs the decoder's checkers
-in the event-driven simulator and ``make sim-event-dm`` those of the
-demodulator's output and control units.
+small size. Each property but the two rows marked harness only is also a
+concurrent assertion in a bound checker, which the Verilator tests run.
+``make sim-event`` runs the decoder's checkers in the event-driven simulator
+and ``make sim-event-dm`` those of the demodulator's output and control
+units.
 
 The decoder's proofs use ``formal/fk_cfg_formal_pkg.sv``: GF(8), Z = 5, four
-lanes, two block rows and the gf32 stage constants.
+lanes, two block rows and the gf32 stage constants. The input buffer takes the
+metric input only at q = 64, so its gf64 proof has a configuration of its own,
+``formal/fk_cfg_formal_metric_pkg.sv``: GF(64) with the block's polynomial,
+Z = 3, Nb from 2 to 3, one symbol of 64 metrics a beat and the gf64 start
+delay of 4.
 
 .. list-table::
    :header-rows: 1
@@ -684,12 +689,61 @@ lanes, two block rows and the gf32 stage constants.
        slot, and keeps a stored symbol until the slot is released
      - ``formal/ingest.sby``, ``fk_ingest_order_check.sv``
      - k-induction, depth 4
+   * - gf32 build: the bits of a symbol as they came in at ``s_axis_tdata``
+       are written to its slot and held there, and a first-touch read of that
+       symbol gives its lane the channel LLR of the decoding-algorithm chapter
+       formed from those bit LLRs (-32 taken as -31), multiplied by the
+       symbol's multiplier h
+     - ``formal/ingest.sby``, harness only
+     - k-induction, depth 4
+   * - gf64 build: the metrics of a symbol as they came in, in the
+       interface's layout, are those that W1 and W2 hold, W1 looks up the h
+       of the symbol's column in its frame's code slot, and the row that W3
+       writes for the symbol is held in its slot memory and reaches the lane
+       unchanged at a first-touch read
+     - ``formal/ingest_metric.sby``, harness only
+     - k-induction, depth 6
    * - Status beats leave in start order with their own frame's fields, after
        exactly ceil(Nb x Z / D) data beats (none for a frame not decoded),
        and the first beat comes by the latency formula's bound on the output
        side
      - ``formal/output.sby``, ``fk_out_order_check.sv``
      - abc pdr, unbounded
+
+The ingest harness follows one symbol, whose block and column are a constant
+that the solver chooses, and records its bits from ``s_axis_tdata`` on the
+beat that carries it. The sequencer's side is free but for what the sequencer
+guarantees: it frees only a slot that holds a decoded frame, the code slots
+hold legal sizes, and the MULT entry of the followed column keeps its value
+from the first beat of a frame that found its code slot VALID to the cycle
+after that frame's input slot is freed, which the slot-write rules of the
+interface chapter imply. On gf64 the harness also assumes that no lane
+address of Z or more is issued, because the memory wrapper asserts it. A read
+is checked when it is a first-touch read of the symbol's lane and address,
+from START_DELAY cycles after tlast on (the interface's A), with the frame's
+code slot in its descriptor and h not 0.
+
+The checks are split at the store's stages, because the solver did not finish
+when one assertion held both the LLR forming and the multiply. On gf32, S1
+holds the stored bits and forms their channel LLR, and S2 holds the vector
+formed in S1 multiplied by h, so the three assertions together give the
+end-to-end statement. The gf64 job cuts the W2 row free (a cut point on
+``llr_y_w2``), so it shows that whatever row W2 forms for the symbol is the
+one that reaches the lane, and not that this row is the channel LLR
+multiplied by h. That arithmetic of the metric store (the compare levels of
+W1 and W2, the subtraction and the multiply) has no proof: a job that
+checked it on the store alone, with one assertion for each h, had not
+finished its induction after 3 minutes and is not in the target. The
+multiply module, ``fk_ingest_gf_scale``, is proved at GF(8) through the gf32
+job only. The gf64 job maps the slot memories to flops and runs bitwuzla,
+because yices had not finished its induction after 400 s.
+
+Both ingest jobs cover a first-touch read of a symbol of the last beat of a
+whole frame (step 10 on gf32, step 13 on gf64), besides a whole good frame
+and a slot used again. At the formal sizes every bit of ``s_axis_tdata``
+carries a symbol, so the ignored bits of the gf32 stream are not exercised,
+and the unused symbol positions of a last beat are written to the slot but
+not checked.
 
 The demodulator's proofs use a copy of ``rtl/fk_dm_pkg.sv`` that
 ``formal/formal.mk`` writes into the build folder with these values changed:
@@ -779,19 +833,20 @@ correlations and symbols at the fastest pace, and the control covers with
 only CTRL.ENABLE written.
 
 The target fails on any result other than a pass, including an undecided
-proof, and on a cover that is not reached. The ingest proof compares the
-stored symbol with the store's write port, not with ``s_axis_tdata``, and no
-proof covers the gf64 metric store. The latency proof covers the output side
+proof, and on a cover that is not reached. The ingest proofs cover no reset
+after the first cycle, and the gf64 one not the metric arithmetic (see
+above). The latency proof covers the output side
 from the terminating layer. The demodulator's output proof does not show
 that a pending beat is ever offered (no liveness), covers no reset after the
 first cycle, and takes the symbol information from the harness, not from the
 control. The metric scaling in front of the buffer is compared with the
 model by the unit testbench only.
 
-One ``make formal`` run on one core took 325 s: 195 s for the decoder's
-output proof, 26 s for its other five runs, and 101 s for the
-demodulator's (output proof 16 s and covers 31 s, control proof 5 s and
-covers 48 s).
+One ``make formal`` run on one core, on a shared machine, took 446 s: 149 s
+for the decoder's output proof, 55 s for the gf32 ingest proof and 3 s for
+its covers, 125 s for the gf64 ingest proof and 33 s for its covers, 4 s for
+the scoreboard runs and the output covers, and 66 s for the demodulator's
+(output proof 14 s and covers 17 s, control proof 2 s and covers 33 s).
 
 ``make sim-event-dm`` with SEED = 11 passed both testbenches with every
 checker assertion held: the output unit's 1,448 checks (658 beats, 13
