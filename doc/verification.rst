@@ -732,8 +732,9 @@ end-to-end statement. The gf64 job cuts the W2 row free (a cut point on
 one that reaches the lane, and not that this row is the channel LLR
 multiplied by h. That arithmetic of the metric store (the compare levels of
 W1 and W2, the subtraction and the multiply) has no proof: a job that
-checked it on the store alone, with one assertion for each h, had not
-finished its induction after 3 minutes and is not in the target. The
+checked it on the store alone, with one assertion for each h, passed its
+base case but had not finished its induction after 5 minutes with bitwuzla
+or 3 minutes with yices, and is not in the target. The
 multiply module, ``fk_ingest_gf_scale``, is proved at GF(8) through the gf32
 job only. The gf64 job maps the slot memories to flops and runs bitwuzla,
 because yices had not finished its induction after 400 s.
