@@ -85,7 +85,7 @@ codes/small32.json: $(MODEL_DIR)/mkcode.py
 	$(MKCODE) --q 32 --cols 4 --rows 3 --seed 3 -o $@
 
 codes/r075.json: $(MODEL_DIR)/mkcode.py
-	$(MKCODE) --q 64 --cols 16 --rows 4 --seed 4 -o $@
+	$(MKCODE) --q 64 --cols 16 --rows 4 --seed 4 --recover-offset 1 -o $@
 
 codes/r087q64.json: $(MODEL_DIR)/mkcode.py
 	$(MKCODE) --q 64 --cols 16 --rows 2 --seed 5 -o $@
