@@ -91,7 +91,7 @@ codes/r087q64.json: $(MODEL_DIR)/mkcode.py
 	$(MKCODE) --q 64 --cols 16 --rows 2 --seed 5 -o $@
 
 codes/small64.json: $(MODEL_DIR)/mkcode.py
-	$(MKCODE) --q 64 --cols 4 --rows 2 --seed 6 -o $@
+	$(MKCODE) --q 64 --cols 4 --rows 2 --seed 6 --recover-offset 3 -o $@
 
 dv/tests/cases/hazard32.json: dv/tests/cases/hazard32.shift $(MODEL_DIR)/mkcode.py
 	$(MKCODE) --q 32 --shift-file $< --mult-offsets 0,7,14,21 -o $@
