@@ -210,7 +210,7 @@ carry it as ``recover_offset``, and a table without the key has c = 0.
    * - ``codes/r075.json``
      - 64
      - 16 x 4
-     - 0
+     - 1
    * - ``codes/r087q64.json``
      - 64
      - 16 x 2
@@ -218,7 +218,7 @@ carry it as ``recover_offset``, and a table without the key has c = 0.
    * - ``codes/small64.json``
      - 64
      - 4 x 2
-     - 0
+     - 3
    * - ``dv/tests/cases/gf32/full.json``
      - 32
      - 30 x 4
@@ -230,11 +230,11 @@ carry it as ``recover_offset``, and a table without the key has c = 0.
    * - ``dv/tests/cases/gf32/mid.json``
      - 32
      - 17 x 3
-     - 0
+     - 4
    * - ``dv/tests/cases/gf32/mid2.json``
      - 32
      - 11 x 4
-     - 0
+     - 3
    * - ``dv/tests/cases/gf32/small.json``
      - 32
      - 4 x 3
@@ -250,11 +250,11 @@ carry it as ``recover_offset``, and a table without the key has c = 0.
    * - ``dv/tests/cases/gf64/full.json``
      - 64
      - 16 x 4
-     - 0
+     - 1
    * - ``dv/tests/cases/gf64/stall.json``
      - 64
      - 16 x 4
-     - 0
+     - 1
    * - ``dv/tests/cases/gf64/m2/full.json``
      - 64
      - 16 x 2
@@ -262,7 +262,7 @@ carry it as ``recover_offset``, and a table without the key has c = 0.
    * - ``dv/tests/cases/gf64/mid.json``
      - 64
      - 9 x 4
-     - 0
+     - 1
    * - ``dv/tests/cases/gf64/mid2.json``
      - 64
      - 9 x 3
@@ -270,28 +270,29 @@ carry it as ``recover_offset``, and a table without the key has c = 0.
    * - ``dv/tests/cases/gf64/small.json``
      - 64
      - 4 x 2
-     - 0
+     - 3
    * - ``dv/tests/cases/gf64/last.json``
      - 64
      - 4 x 2
-     - 0
+     - 3
 
 The modified trellis min-max decoder paper leaves the value outside S_L open
 apart from a constant K, which it sets to E_L. One value for every lane (E_L
 or I_L) decoded worse than entry L's per-lane value in the error-rate runs,
 and I_L alone left an error floor on gf64. A constant added to the per-lane
-value also decoded worse (see Fixed-point choices).
+value also decoded worse. These runs were made with Q' clipped at 63 for the
+update as well (section Fixed-point choices).
 
 The offset rule comes from the exact min-max value of the symbols outside
 S_L, computed from the same scaled inputs and logged against I_L and E_L on
 every layer after the first iteration of 500 frames, at 4.25 dB (gf32) and
-1.25 dB (gf64). The logging was a temporary build of the model and is not
-kept. Outside S_L the exact value exceeds I_L by 2.0 (gf32) and 0.5 (gf64) on
+1.25 dB (gf64). The logging was a temporary build of the model, with Q'
+clipped at 63 for the update as well, and is not kept. Outside S_L the exact value exceeds I_L by 2.0 (gf32) and 0.5 (gf64) on
 average at lanes other than pa_L and pb_L, and E_L exceeds it by 5.9 and 2.2 at
-those lanes. On the larger codes of four block rows the rule crosses FER 1e-2
-earlier than entry L's value, but on codes of two block rows and of four
-column blocks it decodes far worse, so the best offset depends on the code
-(section Recovery offset per code).
+those lanes. With Q' of 7 bits for the update the rule decodes better than
+entry L's value (c = 0) on most codes of three and four block rows, and worse
+on the gf32 codes of four column blocks and the gf64 code of 16 x 2 blocks,
+so the best offset depends on the code (section Recovery offset per code).
 
 LLR update and hard decision
 ----------------------------
@@ -354,7 +355,10 @@ The loss against the floating-point decoder was split between the compression
 of the CN message and the fixed-point arithmetic with the decoder variants of
 the ``fer`` program (model README, section Decoder variants). Every variant
 decodes the same frames, with codes ``codes/r087.json`` (gf32) and
-``codes/r075.json`` (gf64), Imax = 8 and seed 1.
+``codes/r075.json`` (gf64), Imax = 8 and seed 1. The fixed-point runs of this
+section were made with the old rule of the variable-node step, under which Q'
+was clipped at 63 for the LLR update as well as toward the check node. The
+floating-point runs do not depend on it.
 
 .. list-table:: Decoders compared
    :header-rows: 1
@@ -465,13 +469,96 @@ entry L's per-lane value 0.20 dB more (row 4 against row 3). The offset rule
 left 0.14 dB (row 6 against row 3). Rows 1 and 4 come from a ``make fer`` run
 whose per-point figures were not kept,
 and rows 2 and 3 rest on 1,000 frames a point, so the gf64 split is coarser
-than the gf32 one. Row 5 was not run for gf64.
+than the gf32 one. Row 5 was not run for gf64. The crossings of the
+fixed-point decoder with the current rule are given in section Recovery
+offset per code.
 
 The compression loses through the value of the symbols outside S_L. A probe
 build of the model that used the exact min-max value outside S_L and the
 recovered values inside it lost 4 of 2,000 frames at 4.25 dB, against 147
 with the recovered values everywhere (fixed point). At 4.5 dB both lost 3.
 This led to the offset rule of section C2V recovery.
+
+Under the old rule a failed frame could end with far more decisions wrong
+than the channel gave, up to every one. Once a frame is nearly decoded almost
+every Q' is clipped, so an a posteriori value held 63 and the last layer's
+message, and no longer the channel value or the other block rows' messages.
+When a layer then subtracted its own old message, a competitor could fall
+below the decided symbol, the decision and reference symbol turned, and the
+wrong symbol weakened its checks, which turned more symbols in the following
+layers. In a frame of the chain testbench at 1.6 dB every decision was right
+after iteration 5, block row 0, and the first turn came at layer 1,325
+(L(9) = 22 against the layer's own R(9) = 26). The second burst at 1.4 dB of
+the demodulator model's self-test (``make dm-model-test``) ended with all
+1,008 decisions wrong at c = 1. Of the gf64 frames that failed in
+``make fer VARIANT=gf64 EBN0=1.0,1.25,1.5 FRAMES=2000 FER_FLOAT=0
+FER_RUNAWAY=1`` at c = 0, 0 of 1,660 at 1.0 dB, 8 of 304 at 1.25 dB and 8 of
+11 at 1.5 dB ended with every decision wrong, against 2, 11 and 5 at c = 1,
+and gf32 ran away on one failed frame at each of 4.25 and 4.5 dB. The counts
+of frames with over half of the decisions wrong and with more wrong than the
+channel were not recorded for the old rule.
+
+With Q' of 7 bits for the update the same counts were made again, at c = 0
+and c = 1 on gf64 and at c = 2 and c = 0 on gf32. No failed frame ended with
+every decision wrong or with more than half of them wrong. A frame is worse
+than the channel when it has more wrong decisions than the hard decisions of
+its channel values alone.
+
+.. list-table:: Failed frames with Q' of 7 bits for the update, 2,000 frames a point
+   :header-rows: 1
+
+   * - Build, offset
+     - Eb/N0
+     - Failed
+     - All wrong
+     - Over half wrong
+     - Worse than the channel
+     - All wrong, old rule
+   * - gf64, c = 0
+     - 1.0, 1.25, 1.5 dB
+     - 1,625, 230, 1
+     - 0, 0, 0
+     - 0, 0, 0
+     - 152, 2, 0
+     - 0, 8, 8
+   * - gf64, c = 1
+     - 1.0, 1.25, 1.5 dB
+     - 1,266, 45, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 316, 1, 0
+     - 2, 11, 5
+   * - gf32, c = 2
+     - 4.25, 4.5 dB
+     - 34, 2
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 1, 1 (offset not recorded)
+   * - gf32, c = 0
+     - 4.25, 4.5 dB
+     - 146, 3
+     - 0, 0
+     - 0, 0
+     - 3, 0
+     - as above
+   * - gf64, floating point
+     - 1.0 dB
+     - 96
+     - 0
+     - 0
+     - 0
+     - 0
+
+The runs were ``make fer VARIANT=gf64 EBN0=1.0,1.25,1.5 FRAMES=2000
+FER_FLOAT=0 FER_RUNAWAY=1 FER_RECOVER=c``, ``make fer VARIANT=gf32
+EBN0=4.25,4.5 FRAMES=2000 FER_FLOAT=0 FER_RUNAWAY=1 FER_RECOVER=c`` and, for
+the floating-point decoder, ``make fer VARIANT=gf64 EBN0=1.0 FRAMES=2000
+FER_FIXED_CN=none FER_RUNAWAY=1``, which decodes the same frames at 1.0 dB.
+The old rule's gf64 runs decoded the same frames too. At 1.0 dB the
+fixed-point decoder still ends many failed frames with more wrong decisions
+than the channel gave (152 at c = 0 and 316 at c = 1), where the
+floating-point decoder ends none.
 
 Fixed-point choices
 -------------------
@@ -486,7 +573,9 @@ decoder alone (``fer --code CODE --ebn0 POINTS --frames 1000 --float 0``), at
 points. Entries are the FER at those points, or the Eb/N0 at FER 1e-2
 interpolated between them. Choices that a row does not name are as specified
 above, with the gf32 input at a scale of 1. Every row except the second sweep
-of the value outside S_L ran with entry L's per-lane value there.
+of the value outside S_L ran with entry L's per-lane value there. Every row
+ran with the old rule, Q' clipped at 63 for the update as well, except where
+the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -535,7 +624,9 @@ of the value outside S_L ran with entry L's per-lane value there.
        LLRs, and at scale 3 with 8-bit a posteriori LLRs. gf64 with Q' of
        7 bits, the CN input clipped at 95 (wider than a message, as a bound)
        and 8-bit a posteriori LLRs: 1.40 dB against 1.44 dB.
-     - Q' of 6 bits, a posteriori of 7 bits, as before
+     - Q' of 6 bits, a posteriori of 7 bits, as before. Q' later took 7 bits
+       for the update alone, with the CN input as before (section
+       Variable-node step), to stop the runaway of failed frames.
    * - Rounding of the 0.75 scale
      - (3 Q') >> 2, (3 Q' + 2) >> 2 and (3 Q' + 3) >> 2. gf32,
        scale 1: 0.284 and 0.014, 0.111 and 0.005, 0.097 and 0.005. gf64:
@@ -560,20 +651,20 @@ Recovery offset per code
 ------------------------
 
 The offset of each code was chosen from a sweep of the fixed-point decoder
-alone, with c = 0 to 4 on gf32 and 0 to 3 on gf64, at two points near FER
-1e-2 for each code, Imax = 8, tau = M and seed 1. Every value of c decodes the
-same frames of a code at a point. Each run was
-``make fer FER_CODE=CODE EBN0=P1,P2 FRAMES=F FER_RECOVER=c FER_FLOAT=0``. A
-code keeps c = 0 unless another offset lost clearly fewer frames over both
-points, by more than twice the square root of the sum of the two counts, and
-no more frames at the higher point. It then takes the offset that lost the
-fewest frames. The second condition keeps c = 0 on
-``dv/tests/cases/gf32/mid.json``, ``dv/tests/cases/gf32/mid2.json`` and
-``dv/tests/cases/gf64/stall.json``, whose FER falls more slowly with the
-offset. Offsets that a table marks as not run were left out for time, after
-the lower ones had already lost. The test cases' codes ``gf32/full.json`` and
-``gf64/m2/full.json`` are the same codes as ``codes/r087.json`` and
-``codes/r087q64.json`` and take their offsets.
+alone, with Q' of 7 bits for the update, c = 0 to 4 on gf32 and 0 to 3 on
+gf64, at two points near FER 1e-2 for each code, Imax = 8, tau = M, seed 1
+and 4,000 frames a point. Every value of c decodes the same frames of a code
+at a point. Each run was ``make fer FER_CODE=CODE EBN0=P1,P2 FRAMES=4000
+FER_RECOVER=c FER_FLOAT=0 FER_RUNAWAY=1``. A code keeps c = 0 unless another
+offset lost clearly fewer frames over both points, by more than twice the
+square root of the sum of the two counts, and no more frames at the higher
+point. Of the offsets that pass, it takes the one that lost the fewest
+frames. The test cases' codes ``gf32/full.json`` and ``gf64/m2/full.json``
+are the same codes as ``codes/r087.json`` and ``codes/r087q64.json`` and take
+their offsets. Offsets that a table marks as not run were left out for time,
+after c = 2 had failed on most frames at the lower point. On the gf64 codes
+of 4 x 2 blocks c = 3 won after c = 1 and c = 2 had lost, so the values left
+out are not known to lose.
 
 .. list-table:: Recovery offset sweep, gf32, fixed-point FER at the two points
    :header-rows: 1
@@ -587,76 +678,76 @@ the lower ones had already lost. The test cases' codes ``gf32/full.json`` and
      - c = 4
      - Chosen
    * - ``codes/r087.json``
-     - 4.25 and 4.5 dB, 2,000
-     - 0.0735, 0.0015
-     - 0.0335, 0.002
-     - 0.0175, 0.001
+     - 4.25 and 4.5 dB, 4,000
+     - 0.071, 0.00175
+     - 0.03475, 0.00075
      - 0.021, 0.0005
-     - 0.0465, 0.0025
+     - 0.026, 0.00025
+     - 0.04875, 0.0015
      - 2
    * - ``dv/tests/cases/gf32/stall.json``
-     - 4.25 and 4.5 dB, 2,000
-     - 0.079, 0.0035
-     - 0.035, 0.0025
-     - 0.022, 0.0015
-     - 0.025, 0.001
-     - 0.0505, 0.0015
+     - 4.25 and 4.5 dB, 4,000
+     - 0.0765, 0.00275
+     - 0.0355, 0.00125
+     - 0.02225, 0.0005
+     - 0.02625, 0.0005
+     - 0.0525, 0.00075
      - 2
    * - ``codes/r090.json``
-     - 4.25 and 4.5 dB, 2,000
-     - 0.231, 0.0155
-     - 0.164, 0.0115
-     - 0.102, 0.0065
-     - 0.0825, 0.004
-     - 0.085, 0.0025
+     - 4.25 and 4.5 dB, 4,000
+     - 0.218, 0.012
+     - 0.1625, 0.0075
+     - 0.101, 0.00375
+     - 0.08, 0.00175
+     - 0.08275, 0.00175
      - 3
    * - ``dv/tests/cases/gf32/mid.json``
-     - 3.75 and 4.0 dB, 3,000
-     - 0.0817, 0.0033
-     - 0.0707, 0.0177
-     - 0.0357, 0.01
-     - not run
-     - not run
-     - 0
+     - 3.75 and 4.0 dB, 4,000
+     - 0.076, 0.0035
+     - 0.0565, 0.00475
+     - 0.0265, 0.00125
+     - 0.015, 0.00125
+     - 0.01425, 0.00025
+     - 4
    * - ``dv/tests/cases/gf32/mid2.json``
-     - 3.5 and 3.75 dB, 3,000
-     - 0.103, 0.009
-     - 0.061, 0.026
-     - 0.0277, 0.01
-     - not run
-     - not run
-     - 0
+     - 3.5 and 3.75 dB, 4,000
+     - 0.10225, 0.008
+     - 0.0365, 0.007
+     - 0.0155, 0.0025
+     - 0.01125, 0.001
+     - 0.02175, 0.001
+     - 3
    * - ``codes/small32.json``
      - 4.0 and 4.5 dB, 4,000
-     - 0.116, 0.0067
-     - 0.645, 0.483
-     - 0.401, 0.318
-     - not run
-     - not run
+     - 0.11625, 0.0065
+     - 0.6065, 0.369
+     - 0.28475, 0.16375
+     - 0.11, 0.054
+     - 0.03375, 0.017
      - 0
    * - ``dv/tests/cases/gf32/small.json``
      - 4.0 and 4.5 dB, 4,000
-     - 0.106, 0.0103
-     - 0.651, 0.488
-     - 0.405, 0.319
-     - not run
-     - not run
+     - 0.1055, 0.00925
+     - 0.61525, 0.381
+     - 0.30175, 0.1665
+     - 0.101, 0.05825
+     - 0.03375, 0.0175
      - 0
    * - ``dv/tests/cases/gf32/last.json``
      - 3.5 and 4.0 dB, 4,000
-     - 0.0675, 0.006
-     - 0.610, 0.460
-     - 0.379, 0.309
-     - not run
-     - not run
+     - 0.067, 0.004
+     - 0.56375, 0.33675
+     - 0.26575, 0.156
+     - 0.0985, 0.05775
+     - 0.03575, 0.019
      - 0
    * - ``dv/tests/cases/hazard32.json``
      - 6.0 and 7.0 dB, 4,000
-     - 0.0382, 0.011
-     - 0.227, 0.082
-     - 0.143, 0.051
-     - not run
-     - not run
+     - 0, 0
+     - 0.08775, 0.0245
+     - 0.04175, 0.00925
+     - 0.01975, 0.00325
+     - 0.00675, 0.001
      - 0
 
 .. list-table:: Recovery offset sweep, gf64, fixed-point FER at the two points
@@ -670,113 +761,112 @@ the lower ones had already lost. The test cases' codes ``gf32/full.json`` and
      - c = 3
      - Chosen
    * - ``codes/r075.json``
-     - 1.25 and 1.5 dB, 2,000
-     - 0.141, 0.004
-     - 0.0465, 0.0005
-     - 0.846, 0.0655
-     - 1.000, 0.958
-     0
+     - 1.25 and 1.5 dB, 4,000
+     - 0.10475, 0.00075
+     - 0.0285, 0.0005
+     - 0.805, 0.0395
+     - 0.99975, 0.95425
+     - 1
    * - ``dv/tests/cases/gf64/full.json``
-     - 1.25 and 1.5 dB, 2,000
-     - 0.124, 0.001
-     - 0.0325, 0.001
-     - 0.851, 0.0725
-     - 1.000, 0.964
-     0
+     - 1.25 and 1.5 dB, 4,000
+     - 0.12325, 0.00075
+     - 0.03525, 0
+     - 0.856, 0.0745
+     - not run
+     - 1
    * - ``dv/tests/cases/gf64/stall.json``
-     - 1.25 and 1.5 dB, 2,000
-     - 0.145, 0.001
-     - 0.045, 0.002
-     - 0.872, not run
-     - 1.000, not run
-     - 0
+     - 1.25 and 1.5 dB, 4,000
+     - 0.14575, 0.0015
+     - 0.04475, 0.0005
+     - 0.87175, 0.08075
+     - not run
+     - 1
    * - ``codes/r087q64.json``
-     - 2.0 and 2.25 dB, 2,000
-     - 0.016, 0.004
-     - 0.148, 0.0725
-     - 0.0365, 0.019
+     - 2.0 and 2.25 dB, 4,000
+     - 0.02075, 0.004
+     - 0.15175, 0.07
+     - 0.03975, 0.0155
      - not run
      - 0
    * - ``dv/tests/cases/gf64/mid.json``
-     - 1.25 and 1.5 dB, 2,000
-     - 0.251, 0.008
-     - 0.0935, 0.0025
-     - 0.911, 0.296
+     - 1.25 and 1.5 dB, 4,000
+     - 0.258, 0.011
+     - 0.08925, 0.0005
+     - 0.9065, 0.29125
      - not run
-     - 0
+     - 1
    * - ``dv/tests/cases/gf64/mid2.json``
-     - 1.0 and 1.25 dB, 3,000
-     - 0.0767, 0.002
-     - 0.0367, 0.0413
-     - 0.0873, 0.005
-     - not run
+     - 1.0 and 1.25 dB, 4,000
+     - 0.0735, 0.0015
+     - 0.024, 0.011
+     - 0.08, 0.00075
+     - 0.902, 0.226
      - 0
    * - ``codes/small64.json``
      - 2.0 and 2.5 dB, 4,000
-     - 0.153, 0.0283
-     - 0.504, 0.257
-     - 0.192, 0.063
-     - not run
-     - 0
+     - 0.15325, 0.02825
+     - 0.50425, 0.25675
+     - 0.19175, 0.063
+     - 0.08775, 0.0225
+     - 3
    * - ``dv/tests/cases/gf64/small.json``
      - 2.0 and 2.5 dB, 4,000
-     - 0.104, 0.0192
-     - 0.567, 0.290
-     - 0.185, 0.0755
-     - not run
-     - 0
+     - 0.1045, 0.01925
+     - 0.56725, 0.29
+     - 0.18525, 0.0755
+     - 0.06825, 0.01925
+     - 3
    * - ``dv/tests/cases/gf64/last.json``
      - 1.5 and 2.0 dB, 4,000
-     - 0.271, 0.0338
-     - 0.821, 0.548
-     - 0.354, 0.160
-     - not run
-     - 0
+     - 0.27125, 0.03375
+     - 0.82125, 0.54825
+     - 0.354, 0.1595
+     - 0.11, 0.0305
+     - 3
 
-The best offset depends on the code. Most codes of four block rows gain from
-an offset: c = 2 on the gf32 codes of 30 x 4 blocks, and c = 1 on
-``codes/r075.json`` and the gf64 test codes ``full.json`` and ``mid.json``
-(16 x 4 and 9 x 4 blocks), where c = 2 already fails. On
-``dv/tests/cases/gf64/stall.json`` (16 x 4) c = 1 gains at 1.25 dB but loses
-one more frame at 1.5 dB, so the rule keeps c = 0 there. The gf32 code of
-30 x 3 blocks takes c = 3. The codes of two block rows and of four column
-blocks keep c = 0, because every offset lost more frames on them (on
-``codes/r087q64.json`` about ten times as many at 2.0 dB with c = 1). On
-``dv/tests/cases/gf64/mid2.json`` c = 1 lost about as many frames as c = 0
-over both points (234 against 236), with an error floor at 1.25 dB, so the
-rule keeps c = 0. No code of the test cases decodes worse than with c = 0 at
-the points swept.
+The best offset depends on the code. On gf32 every code of three or four
+block rows and more than four column blocks gains from an offset: c = 2 on
+the codes of 30 x 4 blocks, c = 3 on those of 30 x 3 and 11 x 4 blocks, and
+c = 4 on the code of 17 x 3 blocks, where c = 3 lost about as few frames.
+On gf64 the codes of 16 x 4 and 9 x 4 blocks take c = 1, and c = 2 already
+fails on most of their frames at the lower point. The gf64 code of
+9 x 3 blocks (``dv/tests/cases/gf64/mid2.json``) keeps c = 0, because c = 1
+halves its failures at 1.0 dB but leaves an error floor at 1.25 dB (44 frames
+against 6), and c = 2 lost about as many frames as c = 0. The gf64 codes of
+4 x 2 blocks lose far more frames at c = 1 and c = 2 than at c = 0, but
+fewer at c = 3 (on ``dv/tests/cases/gf64/last.json`` 562 against 1,220 over
+both points), and take c = 3. The offsets above 3 were not swept on gf64. The
+gf64 code of 16 x 2 blocks (``codes/r087q64.json``) keeps c = 0, because
+every offset lost more frames on it (more than seven times as many at 2.0 dB
+with c = 1). The gf32 codes of 4 x 3 blocks keep c = 0 too. Offsets 1 to 3
+lost more frames on them, and c = 4 lost fewer over both points on the three
+codes other than ``hazard32.json`` but more at the higher point (68 against
+26 on ``codes/small32.json``). ``dv/tests/cases/hazard32.json`` lost no
+frame at either point with c = 0, so its points are no longer near FER 1e-2 with the
+current rule, and it keeps c = 0. With the chosen offsets no code of the test
+cases decodes worse than with c = 0 at the points swept.
 
-The gf64 tables keep c = 0 all the same. With c = 1 a frame that fails can
-run away: on the second burst at 1.4 dB of the demodulator model's self-test
-(``make dm-model-test``) the decoder at c = 1 ends its eight iterations with
-every one of the 1,008 decisions wrong, where c = 0 converges in five
-iterations and c = 2 leaves every decision right. The a posteriori values of
-such a frame carry no information, and gf64 misses the error-rate target with
-either value (0.29 dB at c = 1, 0.35 dB at c = 0). The gf32 tables take the
-offsets chosen above.
+Failed frames of ``dv/tests/cases/gf32/mid2.json`` can still run away at
+offsets other than the chosen one. At c = 1, 5 of its 146 failed frames at
+3.5 dB and 7 of 28 at 3.75 dB ended with every decision wrong, at c = 2 3 of
+62 and 3 of 10, and at c = 4 1 of 87 at 3.5 dB. At c = 0 and c = 3 none did,
+and no other code of the sweep ended a failed frame with every decision wrong
+at any offset. More than half of the decisions were wrong in one failed frame of
+``dv/tests/cases/gf64/stall.json`` at 1.25 dB and c = 1, and in two of
+``dv/tests/cases/gf64/mid.json`` at 1.25 dB and c = 2. On the gf32 codes of
+4 x 3 blocks, of rate 0.27 to 0.31, failed frames with more than half of the
+decisions wrong occur at every offset, c = 0 included (up to 13 of 4,000 at
+the lower point).
 
-A later count showed that c = 0 does not avoid the runaway
-(``make fer VARIANT=gf64 EBN0=1.0,1.25,1.5 FRAMES=2000 FER_FLOAT=0
-FER_RUNAWAY=1 FER_THREADS=1``). Of the frames that failed, 0 of 1,660 at
-1.0 dB, 8 of 304 at 1.25 dB and 8 of 11 at 1.5 dB ended with every decision
-wrong at c = 0, against 2, 11 and 5 at c = 1 in a run of the same frames
-outside the make targets. The floating-point decoder never ended with more
-than half of a frame's decisions wrong. gf32 runs away too, on one failed
-frame at each of 4.25 and 4.5 dB. The cause lies in the clip of Q' at 63 in
-the variable-node step. Once a frame is nearly decoded almost every Q' is
-clipped, so an a posteriori value holds 63 and the last layer's message, and
-no longer the channel value or the other block rows' messages. When a layer
-then subtracts its own old message, a competitor can fall below the decided
-symbol, the decision and reference symbol turn, and the wrong symbol weakens
-its checks, which turn more symbols in the following layers. In a frame of
-the chain testbench at 1.6 dB every decision was right after iteration 5,
-block row 0, and the first turn came at layer 1,325 (L(9) = 22 against the
-layer's own R(9) = 26). A copy of the decoder that kept Q' clipped at 127
-for the update alone, and at 63 toward the check node, decoded both frames
-and ran away on none of the frames above, with FER 0.001 against 0.004 at
-1.5 dB. That copy was a probe outside the model, and the change has not been
-made in the model or the design.
+The sweep made with the old rule, at 2,000 to 4,000 frames a point, chose
+c = 2 for the gf32 codes of 30 x 4 blocks, c = 3 for ``codes/r090.json`` and
+c = 0 for the other codes. It found c = 1 best on ``codes/r075.json``, but the
+gf64 tables kept c = 0 because at c = 1 the second burst at 1.4 dB of the
+demodulator model's self-test ran away (section Sources of the error-rate
+loss). That reason no longer holds with Q' of 7 bits for the update. The
+same burst now ends with 1 of its 1,008 decisions wrong at c = 1, so that
+case of ``make dm-model-test`` fails (35 of 36 pass), and it decodes at
+c = 0 (36 of 36 with a copy of the table at c = 0).
 
 .. list-table:: Error rate with the offsets of the code tables (Imax = 8, tau = M, 20,000 frames a point)
    :header-rows: 1
@@ -787,37 +877,54 @@ made in the model or the design.
      - Gap
      - Required gap
    * - gf32, ``codes/r087.json``, c = 2
+     - 4.31 dB (``make fer VARIANT=gf32 EBN0=4.25,4.5 FRAMES=20000
+       FER_FLOAT=0``: 0.0224 and 0.0006)
+     - 4.14 dB
+     - 0.17 dB
+     - 0.2 dB
+   * - gf64, ``codes/r075.json``, c = 1
+     - 1.29 dB (``make fer VARIANT=gf64 EBN0=1.25,1.375,1.5 FRAMES=20000
+       FER_FLOAT=0``: 0.02745, 0.00145 and 0.00025)
+     - 1.08 dB
+     - 0.21 dB
+     - 0.2 dB
+   * - Old rule: gf32, ``codes/r087.json``, c = 2
      - 4.32 dB (``make fer VARIANT=gf32 EBN0=4.25,4.5 FRAMES=20000
        FER_FLOAT=0``: 0.02295 and 0.00105)
      - 4.14 dB
      - 0.18 dB
      - 0.2 dB
-   * - gf64, ``codes/r075.json``, c = 1 (not used by its table)
+   * - Old rule: gf64, ``codes/r075.json``, c = 1
      - 1.37 dB (``make fer VARIANT=gf64 EBN0=1.25,1.5 FRAMES=20000
-       FER_FLOAT=0``: 0.04645 and 0.00165)
+       FER_FLOAT=0 FER_RECOVER=1``: 0.04645 and 0.00165)
      - 1.08 dB
      - 0.29 dB
      - 0.2 dB
-   * - gf32, ``codes/r087.json``, c = 0
+   * - Old rule: gf32, ``codes/r087.json``, c = 0
      - 4.39 dB (``make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000
        FER_RECOVER=0``)
      - 4.14 dB
      - 0.25 dB
      - 0.2 dB
-   * - gf64, ``codes/r075.json``, c = 0
+   * - Old rule: gf64, ``codes/r075.json``, c = 0
      - 1.43 dB (``make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000
        FER_RECOVER=0``)
      - 1.08 dB
      - 0.35 dB
      - 0.2 dB
 
-The crossings are interpolated on the logarithm of the FER between points.
-The floating-point crossings come from the runs of the last two rows, which
-were made before the offset existed and decode as ``FER_RECOVER=0`` does now.
-The exact floating-point decoder, the default, does not use the offset, and it
-was not run again
-with the runs of the first two rows for want of time. Those runs decode other
-frames at the same Eb/N0, because a point's frames depend on its place in the
-list. With the offsets of its code tables gf32 meets the
-0.2 dB target. gf64, whose tables keep c = 0, misses it by 0.15 dB, and by
-0.09 dB at c = 1.
+The crossings are interpolated on the logarithm of the FER between the two
+points around FER 1e-2. The floating-point crossings come from the runs of
+the last two rows, whose floating-point decoder depends neither on the offset
+nor on the width of Q'. The floating-point decoder was not run again with the
+runs of the first two rows for want of time (a gf64 point of 20,000 frames
+takes it about 50 minutes of one core near 1.0 dB), so those runs decode
+other frames than the floating-point figures, because a point's frames depend
+on its place in the list.
+
+With the offsets of its code tables gf32 meets the 0.2 dB target with 0.03 dB
+to spare. gf64 misses it by 0.01 dB (a gap of 0.213 dB before rounding). The
+frame counts of its two points (549 and 29) move the fixed-point crossing by
+about 0.003 dB at one standard deviation, and the floating-point figure was
+measured on other frames. The fixed-point decoder of the old rule missed the
+target by 0.09 dB at c = 1.
