@@ -108,15 +108,20 @@ tb-codes:
 	  --recover-offset 2 -o $(TB_CASES)/gf32/stall.json
 	$(PYTHON) model/mkcode.py --q 32 --shift-file $(TB_CASES)/gf32/last.shift --seed 3 \
 	  -o $(TB_CASES)/gf32/last.json
-	$(PYTHON) model/mkcode.py --q 32 --cols 17 --rows 3 --seed 4 -o $(TB_CASES)/gf32/mid.json
-	$(PYTHON) model/mkcode.py --q 32 --cols 11 --rows 4 --seed 5 -o $(TB_CASES)/gf32/mid2.json
-	$(PYTHON) model/mkcode.py --q 64 --cols 16 --rows 4 --seed 1 -o $(TB_CASES)/gf64/full.json
-	$(PYTHON) model/mkcode.py --q 64 --cols 4 --rows 2 --seed 2 -o $(TB_CASES)/gf64/small.json
+	$(PYTHON) model/mkcode.py --q 32 --cols 17 --rows 3 --seed 4 --recover-offset 4 \
+	  -o $(TB_CASES)/gf32/mid.json
+	$(PYTHON) model/mkcode.py --q 32 --cols 11 --rows 4 --seed 5 --recover-offset 3 \
+	  -o $(TB_CASES)/gf32/mid2.json
+	$(PYTHON) model/mkcode.py --q 64 --cols 16 --rows 4 --seed 1 --recover-offset 1 \
+	  -o $(TB_CASES)/gf64/full.json
+	$(PYTHON) model/mkcode.py --q 64 --cols 4 --rows 2 --seed 2 --recover-offset 3 \
+	  -o $(TB_CASES)/gf64/small.json
 	$(PYTHON) model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/stall.shift --seed 1 \
-	  -o $(TB_CASES)/gf64/stall.json
+	  --recover-offset 1 -o $(TB_CASES)/gf64/stall.json
 	$(PYTHON) model/mkcode.py --q 64 --shift-file $(TB_CASES)/gf64/last.shift --seed 3 \
-	  -o $(TB_CASES)/gf64/last.json
-	$(PYTHON) model/mkcode.py --q 64 --cols 9 --rows 4 --seed 4 -o $(TB_CASES)/gf64/mid.json
+	  --recover-offset 3 -o $(TB_CASES)/gf64/last.json
+	$(PYTHON) model/mkcode.py --q 64 --cols 9 --rows 4 --seed 4 --recover-offset 1 \
+	  -o $(TB_CASES)/gf64/mid.json
 	$(PYTHON) model/mkcode.py --q 64 --cols 9 --rows 3 --seed 5 -o $(TB_CASES)/gf64/mid2.json
 
 # coverage of both decoder builds and of the demodulator from the data of their last
