@@ -160,10 +160,27 @@ with abs(y)^2 = Re(y)^2 + Im(y)^2, kept as E_n = E_(n-2) + abs(y_n)^2 -
 abs(y_(n - 128 K_det))^2. An energy over one repetition alone fell at the end of a
 strong burst while the sum still held the payload, and the ratio crossed.
 
+Held energy. The threshold test uses the larger of E_n and the energy of the
+same parity at the start of the block of 128 samples four blocks before that
+of n::
+
+    m = 128 (floor(n / 128) - 4) + (n mod 2)
+    H_n = max(E_n, E_m),  E_m = 0 for m < 0
+
+After a burst ends, the sum keeps its last products for 128 (K_det + 1)
+samples while the energy loses the same repetitions. Once two or three of
+them are left, the sum has the spread of a sum of that many terms rather than
+K_det, and with E_n alone a strong burst followed by weaker input was
+detected again 406 to 995 samples after its end (test ``late_detect``, every
+strong burst drawn). A weaker burst that began in that time was taken at the
+phase of the old products and failed the signal test. H keeps the energy of
+the strong burst for 512 to 638 samples more. Under a steady level E_m exceeds
+E_n only by the fluctuation of the energy.
+
 Threshold test. For a noiseless preamble at the right phase 64 abs(S_n) / E_n is
 1. The test compares that ratio with T = THRESH / 2^16 without a divide::
 
-    M_n = (THRESH E_n) >> 22
+    M_n = (THRESH H_n) >> 22
     crossing at n when Re(S_n)^2 + Im(S_n)^2 > M_n^2
 
 The strict comparison keeps an input of zeros from crossing. A crossing counts
@@ -485,7 +502,7 @@ The model reports, and the testbench compares, the following values.
    * - When
      - Values
    * - Every filtered sample
-     - y_n, C_n, Dq_n, S_n, E_n, crossing
+     - y_n, C_n, Dq_n, S_n, E_n, H_n, crossing
    * - Every repetition and symbol
      - state, r, payload symbol j, the 64 c(a), w, e_p, X, e_t, and tau, nu,
        phase and F as they are for chip 0, the 64 metrics in the payload

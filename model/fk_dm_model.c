@@ -16,6 +16,7 @@
 #define RATE_MAX 32767
 #define FREQ_MAX ((1 << 17) - 1)
 #define START_OFFSET 258
+#define HELD_BLOCKS 5
 #define CORDIC_GUARD 4
 
 static const int mf_taps[FK_DM_MF_HALF + 1] = {127, 70, -10, -16, 7, 3, -3, 1};
@@ -56,6 +57,7 @@ struct fk_dm {
   int64_t s_re[PHASES];
   int64_t s_im[PHASES];
   int64_t energy[2];
+  int64_t held[HELD_BLOCKS][2];
   fk_dm_detect_t det;
 
   /* control */
@@ -338,7 +340,17 @@ static void detector(fk_dm_t *dm) {
   det->s_re = dm->s_re[phase];
   det->s_im = dm->s_im[phase];
   det->energy = dm->energy[n & 1];
-  int64_t level = asr((int64_t)dm->regs.thresh * det->energy, 22);
+
+  /* the energy of the same parity at the start of this block of 128 samples and the four
+     before it; after a strong burst the sum keeps its last products longer than the energy */
+  int parity = (int)(n & 1);
+  if ((n & (PHASES - 1)) < 2) {
+    for (int b = HELD_BLOCKS - 1; b > 0; b--) dm->held[b][parity] = dm->held[b - 1][parity];
+    dm->held[0][parity] = det->energy;
+  }
+  int64_t older = dm->held[HELD_BLOCKS - 1][parity];
+  det->reference = det->energy > older ? det->energy : older;
+  int64_t level = asr((int64_t)dm->regs.thresh * det->reference, 22);
   int64_t power = det->s_re * det->s_re + det->s_im * det->s_im;
   det->crossed = n >= (int64_t)PHASES * (dm->regs.det_reps + 1) && power > level * level;
 }

@@ -160,6 +160,7 @@ typedef struct {
   int64_t d_re, d_im;
   int64_t s_re, s_im;
   int64_t energy;
+  int64_t reference; /* the larger of E and the held energy */
   int crossed;
 } fk_dm_detect_t;
 void fk_dm_detector(const fk_dm_t *dm, fk_dm_detect_t *out);
