@@ -28,6 +28,7 @@ module fk_dm_detect
   localparam int unsigned LEVEL_W = THRESH_W + ENERGY_W - LEVEL_SHIFT;
   localparam int unsigned SCALED_W = THRESH_W + ENERGY_W;
   localparam int unsigned RATIO_W = POWER_W + 2;
+  localparam int unsigned HELD_BLOCKS = 5;
   localparam logic [SEEN_W-1:0] SEEN_MAX = SEEN_W'(RING_DEPTH);
   localparam int signed CQ_MAX = (1 << (CQ_W - 1)) - 1;
 
@@ -84,6 +85,7 @@ module fk_dm_detect
   seen_t seen_q;
   filt_iq_t [CORR_SPAN-1:0] line_q;
   energy_t [SAMPLES_PER_CHIP-1:0] energy_q;
+  energy_t [HELD_BLOCKS-1:0][SAMPLES_PER_CHIP-1:0] held_q;
 
   logic valid_s6;
   logic valid_s7;
@@ -144,7 +146,9 @@ module fk_dm_detect
   cq_iq_t ring_cq_s12;
   square_t square_s9;
   energy_t energy_s9;
-  energy_t [12:10] energy_d;
+  logic block_start_s9;
+  energy_t older_s9;
+  energy_t [12:10] reference_d;
   conj_products_t entering_s10;
   conj_products_t leaving_s10;
   diff_iq_t diff_s11;
@@ -395,6 +399,23 @@ module fk_dm_detect
     end
   end
 
+  // energy of the parity at the start of each block of 128 samples, the last five blocks;
+  // the first sample of a block reads one register lower, because the shift comes at its edge
+  assign block_start_s9 = index_s9[PHASE_W-1:1] == '0;
+  assign older_s9 = block_start_s9 ? held_q[HELD_BLOCKS-2][index_s9[0]]
+                                   : held_q[HELD_BLOCKS-1][index_s9[0]];
+
+  always_ff @(posedge clk) begin
+    if (restart) begin
+      held_q <= '0;
+    end else if (valid_s9 && block_start_s9) begin
+      held_q[0][index_s9[0]] <= energy_s9;
+      for (int block = 1; block < HELD_BLOCKS; block++) begin
+        held_q[block][index_s9[0]] <= held_q[block-1][index_s9[0]];
+      end
+    end
+  end
+
   // entering and leaving products
   always_ff @(posedge clk) begin
     if (valid_s9) begin
@@ -403,7 +424,7 @@ module fk_dm_detect
       cq_s10 <= cq_s9;
       ring_cq_s10 <= leaving_new_s9;
       sum_old_s10 <= sum_old_s9;
-      energy_d[10] <= energy_s9;
+      reference_d[10] <= (energy_s9 > older_s9) ? energy_s9 : older_s9;
       corr_d[10] <= corr_d[9];
     end
     if (valid_s10) begin
@@ -412,7 +433,7 @@ module fk_dm_detect
       cq_s11 <= cq_s10;
       ring_cq_s11 <= ring_cq_s10;
       sum_old_s11 <= sum_old_s10;
-      energy_d[11] <= energy_d[10];
+      reference_d[11] <= reference_d[10];
       corr_d[11] <= corr_d[10];
     end
   end
@@ -424,7 +445,7 @@ module fk_dm_detect
       sum_s12.q <= sum_old_s11.q + SUM_W'(diff_s11.q) - SUM_W'(leaving_s11.q);
       cq_s12 <= cq_s11;
       ring_cq_s12 <= ring_cq_s11;
-      energy_d[12] <= energy_d[11];
+      reference_d[12] <= reference_d[11];
       corr_d[12] <= corr_d[11];
     end
   end
@@ -434,7 +455,7 @@ module fk_dm_detect
     if (valid_s12) begin
       square_re_s13 <= POWER_W'(sum_s12.i * sum_s12.i);
       square_im_s13 <= POWER_W'(sum_s12.q * sum_s12.q);
-      scaled_s13 <= SCALED_W'(ctrl_detect_thresh) * SCALED_W'(energy_d[12]);
+      scaled_s13 <= SCALED_W'(ctrl_detect_thresh) * SCALED_W'(reference_d[12]);
       sum_s13 <= sum_s12;
       corr_d[13] <= corr_d[12];
     end

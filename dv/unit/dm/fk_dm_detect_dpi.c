@@ -16,6 +16,7 @@ enum {
   DETECT_PEAK,
   DETECT_QUARTER,
   DETECT_END_SAMPLE,
+  DETECT_REFERENCE,
   DETECT_FIELDS
 };
 
@@ -24,6 +25,7 @@ enum {
 #define DETECT_CROSS 2
 #define DETECT_PEAK_EVENT 4
 #define DETECT_END 8
+#define DETECT_HELD 16
 
 static fk_dm_t *model;
 
@@ -53,6 +55,12 @@ int dm_detect_model_sample(int in_i, int in_q, int64_t *values) {
   if (events & FK_DM_EV_DETECT) flags |= DETECT_CROSS;
   if (!tracking && model->tracking) flags |= DETECT_PEAK_EVENT;
   if (events & FK_DM_EV_BURST) flags |= DETECT_END;
+
+  /* a test that E alone would have passed */
+  int64_t level = asr((int64_t)model->regs.thresh * det->energy, 22);
+  int64_t power = det->s_re * det->s_re + det->s_im * det->s_im;
+  int full = det->sample >= (int64_t)PHASES * (model->regs.det_reps + 1);
+  if (full && power > level * level && !det->crossed) flags |= DETECT_HELD;
   values[DETECT_SAMPLE] = det->sample;
   values[DETECT_Y_RE] = det->y_re;
   values[DETECT_Y_IM] = det->y_im;
@@ -67,6 +75,7 @@ int dm_detect_model_sample(int in_i, int in_q, int64_t *values) {
   values[DETECT_PEAK] = model->peak;
   values[DETECT_QUARTER] = model->burst.peak_quarter;
   values[DETECT_END_SAMPLE] = model->burst.end_sample;
+  values[DETECT_REFERENCE] = det->reference;
   return flags;
 }
 

@@ -7,7 +7,7 @@ module fk_dm_detect_tb;
   localparam int SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
   localparam int SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
   localparam int BURST_SYMS = 6;
-  localparam int FIELDS = 14;
+  localparam int FIELDS = 15;
   localparam int F_SAMPLE = 0;
   localparam int F_C_RE = 3;
   localparam int F_C_IM = 4;
@@ -20,10 +20,12 @@ module fk_dm_detect_tb;
   localparam int F_PEAK = 11;
   localparam int F_QUARTER = 12;
   localparam int F_END_SAMPLE = 13;
+  localparam int F_REFERENCE = 14;
   localparam int FLAG_FILTERED = 1;
   localparam int FLAG_CROSS = 2;
   localparam int FLAG_PEAK = 4;
   localparam int FLAG_END = 8;
+  localparam int FLAG_HELD = 16;
 
   import "DPI-C" function void dm_detect_model_restart(
     input int det_reps,
@@ -131,6 +133,7 @@ module fk_dm_detect_tb;
   int compared;
   int accepted;
   int thresholds;
+  int held_tests;
   int crossings;
   int peaks;
   int ends;
@@ -209,6 +212,14 @@ module fk_dm_detect_tb;
           mismatch(
               $sformatf(
               "E of sample %0d %0d, model %0d", index, detect_energy_s9, records[index][F_ENERGY]));
+        end
+      end
+      if (u_dut.valid_s10) begin
+        index = u_dut.index_s10;
+        if (have(index, "reference energy") &&
+            (longint'(u_dut.reference_d[10]) != records[index][F_REFERENCE])) begin
+          mismatch($sformatf("reference energy of sample %0d %0d, model %0d", index,
+                             u_dut.reference_d[10], records[index][F_REFERENCE]));
         end
       end
       if (u_dut.valid_s11) begin
@@ -338,6 +349,7 @@ module fk_dm_detect_tb;
           if (records.exists(index)) mismatch($sformatf("sample number %0d reused", index));
           foreach (values[field]) records[index][field] = values[field];
           if ((flags & FLAG_CROSS) != 0) crosses_expected.push_back(values[F_SAMPLE]);
+          if ((flags & FLAG_HELD) != 0) held_tests++;
           if ((flags & FLAG_PEAK) != 0) begin
             peaks_expected.push_back('{values[F_PEAK], int'(values[F_QUARTER]), values[F_S_RE],
                                      values[F_S_IM], values[F_C_RE], values[F_C_IM]});
@@ -474,9 +486,10 @@ module fk_dm_detect_tb;
     if (crosses_expected.size() != 0) mismatch("model crossings never seen");
     if (peaks_expected.size() != 0) mismatch("model peaks never seen");
     if (crossings < 4) mismatch($sformatf("only %0d crossings", crossings));
+    if (held_tests == 0) mismatch("the held energy decided no threshold test");
     $display(
-        "fk_dm_detect_tb: seed %0d, %0d samples accepted, %0d samples compared, %0d above threshold, %0d crossings, %0d peaks, %0d burst ends, %0d mismatches",
-        seed, accepted, compared, thresholds, crossings, peaks, ends, errors);
+        "fk_dm_detect_tb: seed %0d, %0d samples accepted, %0d samples compared, %0d above threshold, %0d held below it, %0d crossings, %0d peaks, %0d burst ends, %0d mismatches",
+        seed, accepted, compared, thresholds, held_tests, crossings, peaks, ends, errors);
     if (errors != 0) begin
       $fatal(1, "fk_dm_detect_tb: FAIL");
     end
