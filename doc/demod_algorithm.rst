@@ -623,7 +623,9 @@ Interpolated on the logarithm of the FER, the chain reaches FER 1e-2 at
 against the target of 1.0 dB. At the worst offsets
 (``make dmfer EBN0=1.6 FRAMES=3000 DMFER_SEED=21 DMFER_ARGS="--corners 1"``)
 the chain FER at 1.6 dB is 0.0157 against 0.00067, with 4 bursts missed and
-5 marker errors.
+5 marker errors. These chain runs were made with the threshold test on E_n
+alone and have not been repeated with H_n. The acquisition runs and the noise
+run below were made with H_n.
 
 .. list-table:: Missed bursts and marker errors, 20,000 bursts (``make dmfer EBN0=x FRAMES=20000 DMFER_SEED=s DMFER_ARGS="--acquire 1"``)
    :header-rows: 1
@@ -634,19 +636,19 @@ the chain FER at 1.6 dB is 0.0157 against 0.00067, with 4 bursts missed and
      - First detection after repetition 15
      - A / sigma, mean and deviation
    * - 1.6 dB, random offsets, seed 31
-     - 5 = 2.5e-4 (3, 2)
+     - 4 = 2e-4 (2, 2)
      - 8 (2, 6)
      - 1
      - 3.51, 0.39
    * - 1.6 dB, worst offsets (``--corners 1``), seed 32
-     - 11 = 5.5e-4 (10, 1)
-     - 22 (7, 15)
-     - 9
+     - 12 = 6e-4 (11, 1)
+     - 26 (7, 19)
+     - 13
      - 3.50, 0.40
    * - 1.4 dB, random offsets, seed 33
-     - 8 = 4e-4 (5, 3)
+     - 9 = 4.5e-4 (6, 3)
      - 22 (4, 18)
-     - 2
+     - 3
      - 3.43, 0.39
 
 No burst was missed for want of a detection. The missed-burst target (at most
@@ -660,8 +662,7 @@ offsets.
      - Result
    * - ``make dmfer DMFER_SEED=2 DMFER_ARGS="--noise 200000000"`` (2e8
        samples at each of the levels 1/16, 1/8 and 1/4)
-     - One detection in the 6e8 samples (at level 1/8), which ended as a
-       false detection with no beat. The statistic 64 abs(S) / E exceeded
+     - No detection in the 6e8 samples. The statistic 64 abs(S) / E exceeded
        2500 / 2^16 on 7, 16 and 0 samples at the three levels and
        3000 / 2^16 on none. The target is at most one false detection in
        1e7 samples.
@@ -693,9 +694,15 @@ Limits
   and a normal fit of A / sigma gives 1.4e-4. Both bounds at 1e-6 need
   S of 1.88 or more for noise and 1.56 or less for bursts.
 * A first detection that fails the signal test loses its burst, because the
-  next crossing comes at preamble repetition 22 or later.
-* At the worst offsets 4.5e-4 of bursts at 1.6 dB are first detected after
+  next crossing comes at preamble repetition 21 or later.
+* At the worst offsets 6.5e-4 of bursts at 1.6 dB are first detected after
   preamble repetition 15, and these are half of the missed bursts there.
 * The detector's frequency estimate at the operating point has a spread of
   about 0.18 rad a repetition. The acquisition loop removes it during PULL-IN
   and ESTIMATE, and its residual lowers A / sigma at the signal test.
+* A burst that begins shortly after the end of a stronger one is detected
+  later, because H holds the stronger burst's energy. In ``strong_step`` the
+  second burst, 12 dB weaker and 300 samples after the first, was detected 5 or
+  6 repetitions into its preamble on seeds 1 to 20 of
+  ``make test-demod-sweep``, against 2 in ``strong``, where it comes 3,000
+  samples after the first.
