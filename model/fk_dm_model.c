@@ -92,7 +92,7 @@ struct fk_dm {
   int ending;
 
   /* burst */
-  int prev_negative;
+  int64_t marker_corr[2]; /* repetitions r - 2 and r - 1 */
   int marker_rep;
   int symbol;
   uint32_t cover;
@@ -373,7 +373,8 @@ static void start_tracking(fk_dm_t *dm) {
   dm->rep = 0;
   dm->queued.valid = 0;
   dm->ending = 0;
-  dm->prev_negative = 0;
+  dm->marker_corr[0] = 0;
+  dm->marker_corr[1] = 0;
   dm->marker_rep = -1;
   dm->symbol = -1;
   dm->amp_re = 0;
@@ -396,7 +397,10 @@ static void start_tracking(fk_dm_t *dm) {
 }
 
 static int rep_state(const fk_dm_t *dm, int rep) {
-  if (dm->marker_rep >= 0 && rep > dm->marker_rep) return FK_DM_PAYLOAD;
+  /* the repetition after a last symbol 0 is despread as in MARKER */
+  if (dm->marker_rep >= 0 && rep > dm->marker_rep) {
+    return rep - dm->marker_rep <= dm->cfg.burst_syms ? FK_DM_PAYLOAD : FK_DM_MARKER;
+  }
   if (rep < dm->cfg.pull_reps) return FK_DM_PULL_IN;
   if (rep < dm->cfg.pull_reps + dm->cfg.amp_reps) return FK_DM_ESTIMATE;
   return FK_DM_MARKER;
@@ -404,12 +408,40 @@ static int rep_state(const fk_dm_t *dm, int rep) {
 
 static int64_t scaled(int mant, int shift, int64_t value) { return asr(mant * value, shift); }
 
+int64_t fk_dm_marker_corr(const int *on_re, int amp_reps) {
+  int64_t sum = 0;
+  for (int k = 0; k < FK_DM_CHIPS; k++) sum += fk_dm_preamble_chip(k) * on_re[k];
+  return 2 * amp_reps * sum;
+}
+
+int fk_dm_marker_test(int64_t older, int64_t old, int64_t now, int64_t amplitude) {
+  int64_t single = 2 * older - amplitude;
+  int64_t pair = 2 * (older + old) - amplitude;
+  return now > single && now > pair && now < -pair;
+}
+
 /* FHT, decision, errors and burst steps of one complete repetition */
 static int finish_rep(fk_dm_t *dm) {
   const fk_dm_config_t *cfg = &dm->cfg;
   fk_dm_symbol_t *sym = &dm->sym;
   int events = FK_DM_EV_SYMBOL;
   int state = rep_state(dm, dm->rep);
+
+  /* marker test, on the repetition's correlation with p before it is despread */
+  int64_t marker_corr = fk_dm_marker_corr(dm->on_re, cfg->amp_reps);
+  int marker_test = state == FK_DM_MARKER && dm->marker_rep < 0 && !dm->ending &&
+                    dm->rep > cfg->pull_reps + cfg->amp_reps;
+  int marker_found = marker_test && fk_dm_marker_test(dm->marker_corr[0], dm->marker_corr[1],
+                                                      marker_corr, dm->burst.amp_sum);
+  dm->marker_corr[0] = dm->marker_corr[1];
+  dm->marker_corr[1] = marker_corr;
+  if (marker_found) {
+    dm->marker_rep = dm->rep - 1;
+    dm->burst.marker_rep = dm->marker_rep;
+    dm->cover = cover_seed();
+    state = FK_DM_PAYLOAD;
+    dm->state = state;
+  }
   int payload = state == FK_DM_PAYLOAD;
 
   int cover[FK_DM_CHIPS];
@@ -517,18 +549,9 @@ static int finish_rep(fk_dm_t *dm) {
     }
   }
 
-  /* marker */
-  if (state == FK_DM_MARKER && !dm->ending) {
-    int negative = sym->corr_re[0] < 0;
-    if (negative && dm->prev_negative) {
-      dm->marker_rep = dm->rep;
-      dm->burst.marker_rep = dm->rep;
-      dm->cover = cover_seed();
-    } else if (dm->rep >= cfg->pre_reps + 1) {
-      up->end = FK_DM_END_TIMEOUT;
-      dm->ending = 1;
-    }
-    dm->prev_negative = negative;
+  if (marker_test && !marker_found && dm->rep >= cfg->pre_reps + 1) {
+    up->end = FK_DM_END_TIMEOUT;
+    dm->ending = 1;
   }
 
   /* payload beat */
@@ -536,7 +559,11 @@ static int finish_rep(fk_dm_t *dm) {
     sym->beat = 1;
     sym->last = sym->symbol == cfg->burst_syms - 1;
     for (int a = 0; a < FK_DM_CHIPS; a++) sym->metric[a] = fk_dm_metric(dm->gain, sym->corr_re[a]);
-    if (sym->last) {
+    if (sym->last && marker_found) {
+      /* its last chip has passed, so the chip path runs one more repetition */
+      up->end = FK_DM_END_PAYLOAD;
+      dm->ending = 1;
+    } else if (sym->last) {
       dm->tracking = 0;
       dm->state = FK_DM_SEARCH;
       dm->counters.bursts++;
@@ -558,6 +585,8 @@ static int chip_strobe(fk_dm_t *dm) {
     dm->rep_phase = dm->phase;
     dm->rep_freq = dm->freq;
     dm->state = rep_state(dm, dm->rep);
+    /* the block stays in PAYLOAD through the repetition after a last symbol 0 */
+    if (dm->marker_rep >= 0) dm->state = FK_DM_PAYLOAD;
   }
 
   int win_re[5], win_im[5];
@@ -589,7 +618,11 @@ static int chip_strobe(fk_dm_t *dm) {
     if (q->end >= 0) {
       dm->tracking = 0;
       dm->state = FK_DM_SEARCH;
-      dm->counters.false_detects++;
+      if (q->end == FK_DM_END_PAYLOAD) {
+        dm->counters.bursts++;
+      } else {
+        dm->counters.false_detects++;
+      }
       dm->burst.end = q->end;
       dm->burst.end_sample = dm->n;
       return events | FK_DM_EV_BURST;

@@ -117,7 +117,7 @@ typedef struct {
   uint64_t noise_sum;
   int signal_ok;
   int gain;
-  int marker_rep; /* repetition after which the payload starts, -1 if none */
+  int marker_rep; /* second marker repetition, the payload starts after it; -1 if none */
   int end;
   int64_t end_sample;
 } fk_dm_burst_t;
@@ -220,6 +220,10 @@ int fk_dm_farrow(const int *y, int mu);
 void fk_dm_derotate(int re, int im, int phase, int *out_re, int *out_im);
 void fk_dm_fht(const int *in_re, const int *in_im, int *out_re, int *out_im);
 int fk_dm_metric(int gain, int corr);
+/* 2 K_a times the real part of the correlation of 64 on-time chips with p */
+int64_t fk_dm_marker_corr(const int *on_re, int amp_reps);
+/* marker at repetitions r - 2 and r - 1 from the values of r - 2, r - 1 and r and A_q */
+int fk_dm_marker_test(int64_t older, int64_t old, int64_t now, int64_t amplitude);
 
 #ifdef __cplusplus
 }

@@ -329,6 +329,71 @@ static void test_after_false(void) {
   free(in_q);
 }
 
+static void test_marker_rule(void) {
+  /* values of 2 K_a Re c(0) at K_a = 8 for a repetition amplitude of 100, so A_q = 800 */
+  static const struct {
+    int64_t older, old, now;
+    int found;
+    const char *what;
+  } cases[] = {
+      {-1600, -1600, 0, 1, "marker, then payload"},
+      {-1600, -1600, 1000, 1, "marker, then a strong payload row 0"},
+      {-1600, -1600, -1000, 1, "marker, then a payload near -p"},
+      {1600, -1600, -1600, 0, "preamble, then the marker"},
+      {-1600, -1600, -1600, 1, "-p three times, taken as the marker and a payload symbol"},
+      {1600, 1600, 1600, 0, "preamble"},
+      {1600, 1600, -1600, 0, "preamble, then -p"},
+      {0, 0, 0, 1, "zeros"},
+      {600, 0, 0, 0, "zeros after a repetition well above zero"},
+      {-200, 1600, 0, 0, "a preamble repetition in the second marker place"},
+  };
+  int wrong = 0;
+  char detail[160] = "none";
+  for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    if (fk_dm_marker_test(cases[c].older, cases[c].old, cases[c].now, 800) != cases[c].found) {
+      if (!wrong) snprintf(detail, sizeof(detail), "wrong on %s", cases[c].what);
+      wrong++;
+    }
+  }
+  check(!wrong, "marker test on set values", detail);
+
+  int chips[FK_DM_CHIPS];
+  for (int k = 0; k < FK_DM_CHIPS; k++) chips[k] = -3 * fk_dm_preamble_chip(k);
+  int64_t corr = fk_dm_marker_corr(chips, 5);
+  snprintf(detail, sizeof(detail), "value %lld for -p at amplitude 3 and K_a 5", (long long)corr);
+  check(corr == -1920, "marker correlation scaled by 2 K_a", detail);
+}
+
+/* a burst of one symbol ends one repetition after its symbol */
+static void test_one_symbol(void) {
+  int data = 37;
+  fk_dm_wave_t w;
+  wave_default(&w, 1, &data);
+  w.freq = -0.0033;
+  w.ppm = 45.0;
+  w.phase = 0.4;
+  w.seed = 900;
+  int64_t count = wave_length(&w, 600);
+  int16_t *in_i = malloc(sizeof(int16_t) * count), *in_q = malloc(sizeof(int16_t) * count);
+  fk_dm_wave_samples(&w, count, in_i, in_q);
+  fk_dm_config_t cfg;
+  fk_dm_default_config(&cfg);
+  cfg.burst_syms = 1;
+  run_stream(&cfg, in_i, in_q, count, &result);
+  /* the strobe of a chip comes with filtered sample n_k + 3, input sample n_k + 10 */
+  double last_chip = fk_dm_wave_chip_time(&w, (w.reps + 3) * FK_DM_CHIPS - 1) + 3.0;
+  double late = result.ends ? (double)result.burst[0].end_sample - last_chip : 0.0;
+  int ok = result.beats == 1 && result.ends == 1 && result.counters.bursts == 1 &&
+           result.winner[0] == data && result.symbol[0] == 0 && result.last[0] &&
+           result.burst[0].end == FK_DM_END_PAYLOAD && fabs(late - 128.0) < 2.0;
+  char detail[160];
+  snprintf(detail, sizeof(detail), "beats %d, ends %d, bursts %u, end %.1f samples after the symbol",
+           result.beats, result.ends, result.counters.bursts, late);
+  check(ok, "burst of one symbol: received, and ended one repetition after its symbol", detail);
+  free(in_i);
+  free(in_q);
+}
+
 static void test_chain(const char *code_path) {
   int code = fk_chan_code_load(code_path);
   char detail[200];
@@ -425,6 +490,8 @@ int main(int argc, char **argv) {
   test_constants();
   test_strong();
   test_back_to_back();
+  test_marker_rule();
+  test_one_symbol();
   test_after_false();
   test_chain(code);
   test_noise();
