@@ -16,7 +16,7 @@ module fk_dm_ctrl_formal
     input dm_acquire_t                      decide_all_acquire,
     input logic                             strobe,
     input logic                             marker_valid,
-    input logic                             marker_negative,
+    input logic                             marker_found,
     input dm_estimate_t                     decide_ctrl_estimate,
     input logic                             out_ctrl_overflow,
     input sample_index_t                    strobe_sample
@@ -32,7 +32,7 @@ module fk_dm_ctrl_formal
   logic pready;
   logic pslverr;
   dm_chip_t timing_all_chip_s10;
-  dm_marker_t decide_ctrl_marker_c8;
+  dm_marker_t corr_ctrl_marker_c1;
   logic ctrl_all_restart;
   dm_burst_cfg_t ctrl_all_config;
   logic [REPS_W-1:0] ctrl_detect_det_reps;
@@ -43,6 +43,8 @@ module fk_dm_ctrl_formal
   dm_timing_start_t ctrl_timing_start;
   logic ctrl_timing_ending;
   dm_symbol_info_t ctrl_corr_symbol;
+  logic ctrl_corr_marker_test;
+  logic [AMPLITUDE_W-1:0] ctrl_corr_amplitude;
   dm_burst_end_t ctrl_burst_end;
   dm_state_e ctrl_state;
 
@@ -63,7 +65,7 @@ module fk_dm_ctrl_formal
       .detect_all_peak_s15     (detect_all_peak_s15),
       .decide_all_acquire      (decide_all_acquire),
       .timing_all_chip_s10     (timing_all_chip_s10),
-      .decide_ctrl_marker_c8   (decide_ctrl_marker_c8),
+      .corr_ctrl_marker_c1     (corr_ctrl_marker_c1),
       .decide_ctrl_estimate    (decide_ctrl_estimate),
       .out_ctrl_overflow       (out_ctrl_overflow),
       .ctrl_all_restart        (ctrl_all_restart),
@@ -76,6 +78,8 @@ module fk_dm_ctrl_formal
       .ctrl_timing_start       (ctrl_timing_start),
       .ctrl_timing_ending      (ctrl_timing_ending),
       .ctrl_corr_symbol        (ctrl_corr_symbol),
+      .ctrl_corr_marker_test   (ctrl_corr_marker_test),
+      .ctrl_corr_amplitude     (ctrl_corr_amplitude),
       .ctrl_burst_end          (ctrl_burst_end),
       .ctrl_state              (ctrl_state)
   );
@@ -134,8 +138,8 @@ module fk_dm_ctrl_formal
     timing_all_chip_s10.chip = next_chip;
     timing_all_chip_s10.on_time = '0;
     timing_all_chip_s10.half = '0;
-    decide_ctrl_marker_c8.valid = marker_valid;
-    decide_ctrl_marker_c8.negative = marker_negative;
+    corr_ctrl_marker_c1.valid = marker_valid;
+    corr_ctrl_marker_c1.found = marker_found;
   end
 
   always_ff @(posedge clk) begin
@@ -146,7 +150,8 @@ module fk_dm_ctrl_formal
     end
   end
 
-  // one marker sign for each MARKER symbol, before the next symbol's last chip
+  // one marker test result for each symbol handed over with the test, before the next
+  // symbol's last chip
   logic closed;
   logic marker_owed;
 
@@ -156,7 +161,7 @@ module fk_dm_ctrl_formal
       marker_owed <= 1'b0;
     end else begin
       closed <= last_chip;
-      if (closed && ctrl_corr_symbol.kind == SYMBOL_MARKER) begin
+      if (closed && ctrl_corr_marker_test) begin
         marker_owed <= 1'b1;
       end else if (marker_valid) begin
         marker_owed <= 1'b0;
@@ -266,13 +271,14 @@ module fk_dm_ctrl_formal
       assert (ctrl_state != STATE_MARKER || (rep >= estimate_end && rep <= timeout_rep &&
                                              u_ctrl.payload_count_q == '0));
       assert (ctrl_state != STATE_PAYLOAD || (rep <= timeout_rep &&
-          u_ctrl.payload_count_q < config_q.burst_syms));
+          (u_ctrl.payload_count_q < config_q.burst_syms ||
+           (u_ctrl.payload_count_q == config_q.burst_syms && ctrl_timing_ending))));
       assert (!(ctrl_state inside {STATE_PULL_IN, STATE_ESTIMATE, STATE_MARKER}) || rep == '0 ||
               u_ctrl.closing_rep_q == rep - 1'b1);
 
-      // the last marker repetition has its sign on the way or has ended the burst
+      // the last marker repetition has its test result on the way or has ended the burst
       assert (ctrl_state != STATE_MARKER || rep != timeout_rep || u_ctrl.false_end_q ||
-              marker_owed || (closed && ctrl_corr_symbol.kind == SYMBOL_MARKER));
+              marker_owed || (closed && ctrl_corr_marker_test));
     end
   end
 

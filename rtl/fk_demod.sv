@@ -43,6 +43,8 @@ module fk_demod
   dm_timing_start_t ctrl_timing_start;
   logic ctrl_timing_ending;
   dm_symbol_info_t ctrl_corr_symbol;
+  logic ctrl_corr_marker_test;
+  logic [AMPLITUDE_W-1:0] ctrl_corr_amplitude;
   dm_burst_end_t ctrl_burst_end;
   dm_state_e ctrl_state;
 
@@ -68,7 +70,7 @@ module fk_demod
   rows_t corr_all_rows_c7;
   dm_timing_sum_t corr_decide_timing_sum_c23;
   dm_winner_t decide_corr_winner_c15;
-  dm_marker_t decide_ctrl_marker_c8;
+  dm_marker_t corr_ctrl_marker_c1;
   logic signed [TIMING_PRODUCT_W-1:0] decide_timing_product_c25;
   dm_loop_error_t decide_timing_error_c26;
   dm_loop_error_t decide_carrier_error_c33;
@@ -104,7 +106,7 @@ module fk_demod
       .detect_all_peak_s15     (detect_all_peak_s15),
       .decide_all_acquire      (decide_all_acquire),
       .timing_all_chip_s10     (timing_all_chip_s10),
-      .decide_ctrl_marker_c8   (decide_ctrl_marker_c8),
+      .corr_ctrl_marker_c1     (corr_ctrl_marker_c1),
       .decide_ctrl_estimate    (decide_ctrl_estimate),
       .out_ctrl_overflow       (out_ctrl_overflow),
       .ctrl_all_restart        (ctrl_all_restart),
@@ -117,6 +119,8 @@ module fk_demod
       .ctrl_timing_start       (ctrl_timing_start),
       .ctrl_timing_ending      (ctrl_timing_ending),
       .ctrl_corr_symbol        (ctrl_corr_symbol),
+      .ctrl_corr_marker_test   (ctrl_corr_marker_test),
+      .ctrl_corr_amplitude     (ctrl_corr_amplitude),
       .ctrl_burst_end          (ctrl_burst_end),
       .ctrl_state              (ctrl_state)
   );
@@ -187,8 +191,12 @@ module fk_demod
       .clk                       (clk),
       .rst_n                     (rst_sync_n),
       .carrier_corr_chip_s14     (carrier_corr_chip_s14),
+      .ctrl_all_config           (ctrl_all_config),
       .ctrl_corr_symbol          (ctrl_corr_symbol),
+      .ctrl_corr_marker_test     (ctrl_corr_marker_test),
+      .ctrl_corr_amplitude       (ctrl_corr_amplitude),
       .decide_corr_winner_c15    (decide_corr_winner_c15),
+      .corr_ctrl_marker_c1       (corr_ctrl_marker_c1),
       .corr_all_symbol_c7        (corr_all_symbol_c7),
       .corr_all_rows_c7          (corr_all_rows_c7),
       .corr_decide_timing_sum_c23(corr_decide_timing_sum_c23)
@@ -207,7 +215,6 @@ module fk_demod
       .corr_all_rows_c7          (corr_all_rows_c7),
       .corr_decide_timing_sum_c23(corr_decide_timing_sum_c23),
       .decide_corr_winner_c15    (decide_corr_winner_c15),
-      .decide_ctrl_marker_c8     (decide_ctrl_marker_c8),
       .decide_timing_product_c25 (decide_timing_product_c25),
       .decide_timing_error_c26   (decide_timing_error_c26),
       .decide_carrier_error_c33  (decide_carrier_error_c33),

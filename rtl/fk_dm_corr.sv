@@ -3,12 +3,16 @@ module fk_dm_corr
 (
     input  logic            clk,
     input  logic            rst_n,
-    input  dm_chip_t        carrier_corr_chip_s14,
-    input  dm_symbol_info_t ctrl_corr_symbol,
-    input  dm_winner_t      decide_corr_winner_c15,
-    output dm_symbol_t      corr_all_symbol_c7,
-    output rows_t           corr_all_rows_c7,
-    output dm_timing_sum_t  corr_decide_timing_sum_c23
+    input  dm_chip_t                          carrier_corr_chip_s14,
+    input  dm_burst_cfg_t                     ctrl_all_config,
+    input  dm_symbol_info_t                   ctrl_corr_symbol,
+    input  logic                              ctrl_corr_marker_test,
+    input  logic            [AMPLITUDE_W-1:0] ctrl_corr_amplitude,
+    input  dm_winner_t                        decide_corr_winner_c15,
+    output dm_marker_t                        corr_ctrl_marker_c1,
+    output dm_symbol_t                        corr_all_symbol_c7,
+    output rows_t                             corr_all_rows_c7,
+    output dm_timing_sum_t                    corr_decide_timing_sum_c23
 );
 
   localparam int unsigned CYCLE_W = 7;
@@ -21,6 +25,8 @@ module fk_dm_corr
   localparam logic [COVER_LEN-1:0] COVER_SEED = '1;
 
   typedef logic [CYCLE_W-1:0] cycle_t;
+  typedef logic signed [MARKER_CORR_W-1:0] marker_corr_t;
+  typedef logic signed [MARKER_BOUND_W-1:0] marker_bound_t;
 
   function automatic rows_t butterfly(rows_t x);
     rows_t y;
@@ -40,9 +46,24 @@ module fk_dm_corr
   chip_block_t on_time_hold;
   chip_block_t half_hold;
 
+  // marker test
+  logic signed [REPS_W+1:0] marker_scale;
+  logic signed [CHIP_W:0] marker_chip;
+  marker_corr_t marker_term;
+  marker_corr_t marker_sum_q;
+  marker_corr_t marker_old_q;
+  marker_corr_t marker_older_q;
+  marker_bound_t marker_single;
+  marker_bound_t marker_pair;
+  marker_bound_t marker_low_q;
+  marker_bound_t marker_high_q;
+  logic marker_found;
+  dm_marker_t marker_q;
+
   // symbol schedule
   logic start_c0;
   cycle_t cycle_q;
+  dm_symbol_info_t info;
   dm_symbol_info_t info_q;
   logic [CHIPS-1:0] despread_negative;
   logic [CHIPS-1:0] despread_negative_q;
@@ -91,9 +112,59 @@ module fk_dm_corr
     end
   end
 
+  // correlation of the on-time chips with p, scaled by 2 K_a
+  assign marker_scale = signed'({1'b0, ctrl_all_config.amp_reps, 1'b0});
+  assign marker_chip = PREAMBLE_NEGATIVE[carrier_corr_chip_s14.chip] ?
+      -(CHIP_W + 1)'(carrier_corr_chip_s14.on_time.i) :
+      (CHIP_W + 1)'(carrier_corr_chip_s14.on_time.i);
+  assign marker_term = MARKER_CORR_W'(marker_chip) * MARKER_CORR_W'(marker_scale);
+
+  always_ff @(posedge clk) begin
+    if (carrier_corr_chip_s14.valid) begin
+      marker_sum_q <= (carrier_corr_chip_s14.chip == '0) ? marker_term :
+          marker_sum_q + marker_term;
+    end
+  end
+
+  // The sum holds the whole repetition at c0, and the two before it are kept,
+  // so that the test needs one compare at c0 against bounds made in advance.
+  always_ff @(posedge clk) begin
+    if (start_c0) begin
+      marker_old_q <= marker_sum_q;
+      marker_older_q <= marker_old_q;
+    end
+  end
+
+  assign marker_single = 2 * MARKER_BOUND_W'(marker_older_q) -
+      MARKER_BOUND_W'(signed'({1'b0, ctrl_corr_amplitude}));
+  assign marker_pair = 2 * (MARKER_BOUND_W'(marker_older_q) + MARKER_BOUND_W'(marker_old_q)) -
+      MARKER_BOUND_W'(signed'({1'b0, ctrl_corr_amplitude}));
+
+  always_ff @(posedge clk) begin
+    marker_low_q <= (marker_single > marker_pair) ? marker_single : marker_pair;
+    marker_high_q <= -marker_pair;
+  end
+
+  assign marker_found = ctrl_corr_marker_test && MARKER_BOUND_W'(marker_sum_q) > marker_low_q &&
+      MARKER_BOUND_W'(marker_sum_q) < marker_high_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_q <= '0;
+    end else begin
+      marker_q.valid <= start_c0 && ctrl_corr_marker_test;
+      marker_q.found <= start_c0 && marker_found;
+    end
+  end
+
+  assign corr_ctrl_marker_c1 = marker_q;
+
   // the sample number is for the monitors only
-  logic unused_chip;
-  assign unused_chip = ^carrier_corr_chip_s14.sample;
+  logic unused_inputs;
+  assign unused_inputs = ^{carrier_corr_chip_s14.sample, ctrl_all_config.code_slot,
+                           ctrl_all_config.pre_reps, ctrl_all_config.pull_reps,
+                           ctrl_all_config.timing_acq, ctrl_all_config.timing_trk,
+                           ctrl_all_config.carrier_acq, ctrl_all_config.carrier_trk};
 
   assign on_time_hold = on_time_q[~fill_bank_q];
   assign half_hold = half_q[~fill_bank_q];
@@ -111,9 +182,18 @@ module fk_dm_corr
     end
   end
 
+  // a repetition that completes the marker test is payload symbol 0
+  always_comb begin
+    info = ctrl_corr_symbol;
+    if (marker_found) begin
+      info.kind = SYMBOL_PAYLOAD;
+      info.index = '0;
+      info.last = ctrl_all_config.burst_syms == burst_syms_t'(1);
+    end
+  end
+
   // despreading at c0
-  assign despread_negative = (ctrl_corr_symbol.kind == SYMBOL_PAYLOAD) ?
-      cover_negative_q : PREAMBLE_NEGATIVE;
+  assign despread_negative = (info.kind == SYMBOL_PAYLOAD) ? cover_negative_q : PREAMBLE_NEGATIVE;
 
   always_comb begin
     for (int k = 0; k < CHIPS; k++) begin
@@ -128,7 +208,7 @@ module fk_dm_corr
 
   always_ff @(posedge clk) begin
     if (start_c0) begin
-      info_q <= ctrl_corr_symbol;
+      info_q <= info;
       despread_negative_q <= despread_negative;
     end
   end

@@ -17,7 +17,7 @@ module fk_dm_ctrl
     input  dm_peak_t                          detect_all_peak_s15,
     input  dm_acquire_t                       decide_all_acquire,
     input  dm_chip_t                          timing_all_chip_s10,
-    input  dm_marker_t                        decide_ctrl_marker_c8,
+    input  dm_marker_t                        corr_ctrl_marker_c1,
     input  dm_estimate_t                      decide_ctrl_estimate,
     input  logic                              out_ctrl_overflow,
     output logic                              ctrl_all_restart,
@@ -30,6 +30,8 @@ module fk_dm_ctrl
     output dm_timing_start_t                  ctrl_timing_start,
     output logic                              ctrl_timing_ending,
     output dm_symbol_info_t                   ctrl_corr_symbol,
+    output logic                              ctrl_corr_marker_test,
+    output logic             [AMPLITUDE_W-1:0] ctrl_corr_amplitude,
     output dm_burst_end_t                     ctrl_burst_end,
     output dm_state_e                         ctrl_state
 );
@@ -55,13 +57,14 @@ module fk_dm_ctrl
   burst_syms_t payload_count_q;
   rep_t closing_rep_q;
   rep_t marker_rep_q;
-  logic prev_negative_q;
   logic false_end_q;
   dm_end_e end_cause_q;
   sample_index_t resume_index_q;
   dm_timing_start_t timing_start_q;
   dm_symbol_info_t closing_info_q;
   dm_symbol_info_t current_info;
+  logic current_marker_test;
+  logic closing_marker_test_q;
   dm_burst_end_t burst_end_q;
   logic signed [FREQ_EST_W-1:0] freq_est_q;
   logic [AMPLITUDE_W-1:0] amplitude_q;
@@ -76,6 +79,7 @@ module fk_dm_ctrl
   logic last_chip;
   logic burst_done;
   logic payload_last;
+  logic payload_done;
   logic marker_found;
   logic marker_timeout;
   logic test_failed;
@@ -116,17 +120,20 @@ module fk_dm_ctrl
   assign last_chip = strobe && timing_all_chip_s10.chip == CHIP_INDEX_W'(CHIPS - 1);
   assign payload_last = state_q == STATE_PAYLOAD &&
       payload_count_q == config_q.burst_syms - burst_syms_t'(1);
+  assign payload_done = state_q == STATE_PAYLOAD && payload_count_q == config_q.burst_syms;
   assign estimate_end = (REPS_W + 1)'(config_q.pull_reps) + (REPS_W + 1)'(config_q.amp_reps);
 
-  assign marker_found = state_q == STATE_MARKER && !false_end_q && decide_ctrl_marker_c8.valid &&
-      decide_ctrl_marker_c8.negative && prev_negative_q;
+  assign marker_found = state_q == STATE_MARKER && !false_end_q && corr_ctrl_marker_c1.valid &&
+      corr_ctrl_marker_c1.found;
   assign marker_timeout = state_q == STATE_MARKER && !false_end_q &&
-      decide_ctrl_marker_c8.valid && !marker_found &&
+      corr_ctrl_marker_c1.valid && !marker_found &&
       closing_rep_q >= rep_t'(config_q.pre_reps) + rep_t'(MARKER_TIMEOUT_EXTRA);
   assign test_failed = in_burst && decide_ctrl_estimate.valid && !decide_ctrl_estimate.pass;
 
-  // the timing unit takes this level at a strobe of chip 63
-  assign ctrl_timing_ending = false_end_q || payload_last;
+  // The timing unit takes this level at a strobe of chip 63. When symbol 0 is
+  // the last, its chip 63 has passed by the time the marker test finds it, so
+  // the burst ends one repetition later.
+  assign ctrl_timing_ending = false_end_q || payload_last || payload_done;
   assign burst_done = in_burst && last_chip && ctrl_timing_ending;
 
   // state machine
@@ -207,19 +214,18 @@ module fk_dm_ctrl
       end else begin
         rep_q <= rep_q + 1'b1;
       end
+    end else if (marker_found) begin
+      rep_q <= rep_q - 1'b1;
+      payload_count_q <= burst_syms_t'(1);
     end
   end
 
-  // marker search
+  // the marker is the two repetitions before payload symbol 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_negative_q <= 1'b0;
       marker_rep_q <= '0;
-    end else if (detection) begin
-      prev_negative_q <= 1'b0;
-    end else if (state_q == STATE_MARKER && decide_ctrl_marker_c8.valid) begin
-      prev_negative_q <= decide_ctrl_marker_c8.negative;
-      if (marker_found) marker_rep_q <= closing_rep_q;
+    end else if (marker_found) begin
+      marker_rep_q <= closing_rep_q - 1'b1;
     end
   end
 
@@ -245,7 +251,9 @@ module fk_dm_ctrl
     current_info.code_slot = config_q.code_slot;
     current_info.index = '0;
     current_info.last = 1'b0;
-    if (state_q == STATE_PAYLOAD) begin
+    if (payload_done) begin
+      current_info.kind = SYMBOL_MARKER;
+    end else if (state_q == STATE_PAYLOAD) begin
       current_info.kind  = SYMBOL_PAYLOAD;
       current_info.index = payload_count_q;
       current_info.last  = payload_last;
@@ -258,15 +266,21 @@ module fk_dm_ctrl
     end
   end
 
+  assign current_marker_test = state_q == STATE_MARKER && !false_end_q &&
+      rep_q > rep_t'(estimate_end);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       closing_info_q <= '0;
+      closing_marker_test_q <= 1'b0;
     end else if (in_burst && last_chip) begin
       closing_info_q <= current_info;
+      closing_marker_test_q <= current_marker_test;
     end
   end
 
   assign ctrl_corr_symbol = closing_info_q;
+  assign ctrl_corr_marker_test = closing_marker_test_q;
 
   // timing start one repetition after the peak window
   always_ff @(posedge clk or negedge rst_n) begin
@@ -316,6 +330,7 @@ module fk_dm_ctrl
   end
 
   assign load_status = marker_found;
+  assign ctrl_corr_amplitude = amplitude_q;
 
   // counter events
   assign count_event[0] = detection;

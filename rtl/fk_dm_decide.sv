@@ -12,7 +12,6 @@ module fk_dm_decide
     input  rows_t                                 corr_all_rows_c7,
     input  dm_timing_sum_t                        corr_decide_timing_sum_c23,
     output dm_winner_t                            decide_corr_winner_c15,
-    output dm_marker_t                            decide_ctrl_marker_c8,
     output logic signed    [TIMING_PRODUCT_W-1:0] decide_timing_product_c25,
     output dm_loop_error_t                        decide_timing_error_c26,
     output dm_loop_error_t                        decide_carrier_error_c33,
@@ -97,8 +96,6 @@ module fk_dm_decide
   logic estimate_done_q;
 
   // registered outputs
-  logic marker_valid_q;
-  logic marker_negative_q;
   logic timing_error_valid_q;
   dm_loop_error_t timing_error_q;
   logic acquire_valid_q;
@@ -210,24 +207,6 @@ module fk_dm_decide
 
   assign decide_corr_winner_c15.valid = cycle_q == cycle_t'(WINNER_CYCLE);
   assign decide_corr_winner_c15.row   = winner_row;
-
-  // marker sign in c8
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      marker_valid_q <= 1'b0;
-    end else begin
-      marker_valid_q <= start_c7 && corr_all_symbol_c7.info.kind == SYMBOL_MARKER;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_c7) begin
-      marker_negative_q <= corr_all_rows_c7[0].i < 0;
-    end
-  end
-
-  assign decide_ctrl_marker_c8.valid = marker_valid_q;
-  assign decide_ctrl_marker_c8.negative = marker_negative_q;
 
   // timing error: products in c23, X in c24, scaled in c25
   assign timing_sum_in = corr_decide_timing_sum_c23.sum;

@@ -70,6 +70,8 @@ package fk_dm_pkg;
   localparam int unsigned STATE_W = 3;
   localparam int unsigned FREQ_EST_W = ANGLE_W;
   localparam int unsigned AMPLITUDE_W = 22;
+  localparam int unsigned MARKER_CORR_W = CHIP_W + REPS_W + 1 + CHIP_INDEX_W + 1;
+  localparam int unsigned MARKER_BOUND_W = MARKER_CORR_W + 3;
   localparam int unsigned Z_SUM_W = ROW_VALUE_W + REPS_W;
   localparam int unsigned NOISE_W = 42;
   localparam int unsigned MAGNITUDE_W = 28;
@@ -152,9 +154,8 @@ package fk_dm_pkg;
   localparam int unsigned PEAK_WINDOW = PHASES;
   localparam int unsigned START_OFFSET = 2 * PHASES + SAMPLES_PER_CHIP;
 
-  // last repetition that can hold the marker is R + 1
+  // the marker test runs on repetitions up to R + 1
   localparam int unsigned MARKER_TIMEOUT_EXTRA = 1;
-  localparam int unsigned MARKER_REPS = 2;
 
   // output buffer
   localparam int unsigned BUFFER_WORD_W = 32;
@@ -179,7 +180,7 @@ package fk_dm_pkg;
   localparam int unsigned TIMING_ERROR_CYCLE = 26;
   localparam int unsigned PHASE_ERROR_CYCLE = 33;
   localparam int unsigned LOOP_READY_CYCLE = 40;
-  localparam int unsigned MARKER_SIGN_CYCLE = 8;
+  localparam int unsigned MARKER_CYCLE = 1;
   localparam int unsigned SIGNAL_TEST_CYCLE = 75;
   localparam int unsigned SYMBOL_CYCLES_MIN = 127;
   localparam int unsigned LATENCY = 57;
@@ -399,10 +400,10 @@ package fk_dm_pkg;
     sample_index_t sample;
   } dm_burst_end_t;
 
-  // decision to control, sign of Re c(0) in MARKER
+  // correlator to control, the marker test of a MARKER repetition
   typedef struct packed {
     logic valid;
-    logic negative;
+    logic found;
   } dm_marker_t;
 
   // output beat

@@ -9,7 +9,10 @@ module fk_dm_corr_check
     input logic                    rows_valid,
     input logic                    timing_sum_valid,
     input logic                    start_c0,
-    input logic [             6:0] cycle_q
+    input logic [             6:0] cycle_q,
+    input logic                    marker_test,
+    input dm_marker_t              marker,
+    input dm_symbol_kind_e         kind_q
 );
 
   default clocking cb @(posedge clk);
@@ -51,6 +54,17 @@ module fk_dm_corr_check
   a_sum_at_c23 :
   assert property (timing_sum_valid |-> $past(winner_valid, 8));
 
+  // one marker test result at c1 for each symbol sent with the test, and a
+  // symbol that passes is latched as payload
+  a_marker_at_c1 :
+  assert property (marker.valid == ($past(start_c0) && $past(marker_test)));
+
+  a_marker_found_valid :
+  assert property (marker.found |-> marker.valid);
+
+  a_marker_found_payload :
+  assert property (marker.found |-> kind_q == SYMBOL_PAYLOAD);
+
 endmodule
 
 bind fk_dm_corr fk_dm_corr_check u_dm_corr_check (
@@ -62,5 +76,8 @@ bind fk_dm_corr fk_dm_corr_check u_dm_corr_check (
     .rows_valid      (corr_all_symbol_c7.valid),
     .timing_sum_valid(corr_decide_timing_sum_c23.valid),
     .start_c0        (start_c0),
-    .cycle_q         (cycle_q)
+    .cycle_q         (cycle_q),
+    .marker_test     (ctrl_corr_marker_test),
+    .marker          (corr_ctrl_marker_c1),
+    .kind_q          (info_q.kind)
 );

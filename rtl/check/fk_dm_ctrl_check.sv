@@ -104,8 +104,10 @@ module fk_dm_ctrl_check
   assert property (in_burst && state_q != STATE_PAYLOAD |->
                    rep_q <= (PRE_REPS_W + 1)'(config_q.pre_reps) + (PRE_REPS_W + 1)'(MARKER_TIMEOUT_EXTRA + 1));
 
+  // a burst of one symbol runs one repetition past it
   a_payload_bound :
-  assert property (state_q == STATE_PAYLOAD |-> payload_count_q < config_q.burst_syms);
+  assert property (state_q == STATE_PAYLOAD |-> payload_count_q < config_q.burst_syms ||
+                   payload_count_q == config_q.burst_syms && ending);
 
   a_burst_back :
   assert property (burst_done |=> state_q inside {STATE_SEARCH, STATE_IDLE});

@@ -105,7 +105,7 @@ module fk_dm_backend_tb;
   rows_t rows_c7;
   dm_timing_sum_t timing_sum_c23;
   dm_winner_t winner_c15;
-  dm_marker_t marker_c8;
+  dm_marker_t marker_c1;
   logic signed [TIMING_PRODUCT_W-1:0] timing_product_c25;
   dm_loop_error_t timing_error_c26;
   dm_loop_error_t carrier_error_c33;
@@ -123,8 +123,12 @@ module fk_dm_backend_tb;
       .clk                       (clk),
       .rst_n                     (rst_n),
       .carrier_corr_chip_s14     (chip_s14),
+      .ctrl_all_config           (config_in),
       .ctrl_corr_symbol          (symbol_info),
+      .ctrl_corr_marker_test     (1'b0),
+      .ctrl_corr_amplitude       ('0),
       .decide_corr_winner_c15    (winner_c15),
+      .corr_ctrl_marker_c1       (marker_c1),
       .corr_all_symbol_c7        (symbol_c7),
       .corr_all_rows_c7          (rows_c7),
       .corr_decide_timing_sum_c23(timing_sum_c23)
@@ -140,7 +144,6 @@ module fk_dm_backend_tb;
       .corr_all_rows_c7          (rows_c7),
       .corr_decide_timing_sum_c23(timing_sum_c23),
       .decide_corr_winner_c15    (winner_c15),
-      .decide_ctrl_marker_c8     (marker_c8),
       .decide_timing_product_c25 (timing_product_c25),
       .decide_timing_error_c26   (timing_error_c26),
       .decide_carrier_error_c33  (carrier_error_c33),
@@ -240,9 +243,9 @@ module fk_dm_backend_tb;
       end
     end
     since = cycle - c7_cycle + longint'(ROWS_VALID_CYCLE);
-    if (marker_c8.valid) begin
-      expect_equal(current.name, "marker sign", longint'(marker_c8.negative),
-                   longint'(current.corr_re[0] < 0));
+    // the symbols come with their kinds and without the marker test
+    if (marker_c1.valid || marker_c1.found) begin
+      fail(current.name, "marker test without the control's request");
     end
     if (since == longint'(BEAT_WRITE_CYCLE) && current.beat) begin
       if (beat_c16.metrics != current.metrics || beat_c16.last != current.last ||

@@ -17,13 +17,29 @@ module fk_dm_corr_tb;
     input  int restart,
     output int chips  [CHIPS]
   );
+  import "DPI-C" function longint fk_dm_marker_corr(
+    input int on_re   [CHIPS],
+    input int amp_reps
+  );
+  import "DPI-C" function int fk_dm_marker_test(
+    input longint older,
+    input longint old,
+    input longint now,
+    input longint amplitude
+  );
 
   typedef struct {
     string name;
     dm_symbol_kind_e kind;
+    dm_symbol_kind_e sent_kind;
     int index;
     bit last;
     bit code_slot;
+    bit marker_test;
+    bit found;
+    int amp_reps;
+    int burst_syms;
+    int amplitude;
     int despread[CHIPS];
     int on_re[CHIPS];
     int on_im[CHIPS];
@@ -39,7 +55,11 @@ module fk_dm_corr_tb;
   logic rst_n;
   dm_chip_t chip_s14;
   dm_symbol_info_t symbol_info;
+  dm_burst_cfg_t burst_config;
+  logic marker_test;
+  logic [AMPLITUDE_W-1:0] amplitude;
   dm_winner_t winner_c15;
+  dm_marker_t marker_c1;
   dm_symbol_t symbol_c7;
   rows_t rows_c7;
   dm_timing_sum_t timing_sum_c23;
@@ -48,8 +68,12 @@ module fk_dm_corr_tb;
       .clk                       (clk),
       .rst_n                     (rst_n),
       .carrier_corr_chip_s14     (chip_s14),
+      .ctrl_all_config           (burst_config),
       .ctrl_corr_symbol          (symbol_info),
+      .ctrl_corr_marker_test     (marker_test),
+      .ctrl_corr_amplitude       (amplitude),
       .decide_corr_winner_c15    (winner_c15),
+      .corr_ctrl_marker_c1       (marker_c1),
       .corr_all_symbol_c7        (symbol_c7),
       .corr_all_rows_c7          (rows_c7),
       .corr_decide_timing_sum_c23(timing_sum_c23)
@@ -61,6 +85,15 @@ module fk_dm_corr_tb;
   symbol_t plan[$];
   symbol_t started[$];
   int passed = 0;
+  int markers_found = 0;
+  int markers_tested = 0;
+  // 2 K_a Re c(0) of the last two symbols planned, as the correlator keeps them
+  longint marker_older = 0;
+  longint marker_old = 0;
+  // configuration of the burst being planned
+  int plan_amp_reps = 8;
+  int plan_burst_syms = 1;
+  int plan_amplitude = 0;
   int failed = 0;
   longint cycle = 0;
   typedef longint unsigned word_t;
@@ -93,16 +126,23 @@ module fk_dm_corr_tb;
     end
   endfunction
 
-  // chips: 0 random, 1 despread to +full scale, 2 to -full scale, 3 all zero
-  function automatic void add_symbol(string name, dm_symbol_kind_e kind, int index, bit last,
-                                     bit code_slot, int fill);
+  // chips: 0 random, 1 despread to +full scale, 2 to -full scale, 3 all zero; returns whether
+  // a symbol sent with the marker test passes it and becomes payload symbol 0
+  function automatic bit add_symbol(string name, dm_symbol_kind_e kind, int index, bit last,
+                                    bit code_slot, int fill, bit test = 0);
     symbol_t s;
     int cover_chips[CHIPS];
+    longint marker_now;
     s.name = name;
     s.kind = kind;
+    s.sent_kind = kind;
     s.index = index;
     s.last = last;
     s.code_slot = code_slot;
+    s.marker_test = test;
+    s.amp_reps = plan_amp_reps;
+    s.burst_syms = plan_burst_syms;
+    s.amplitude = plan_amplitude;
     if (kind == SYMBOL_PAYLOAD) begin
       fk_dm_corr_cover(index == 0 ? 1 : 0, cover_chips);
       s.despread = cover_chips;
@@ -139,6 +179,20 @@ module fk_dm_corr_tb;
         end
       endcase
     end
+    // the marker test on the chips despread by p
+    marker_now = fk_dm_marker_corr(s.on_re, s.amp_reps);
+    s.found = test && fk_dm_marker_test(marker_older, marker_old, marker_now,
+                                        longint'(s.amplitude)) != 0;
+    marker_older = marker_old;
+    marker_old = marker_now;
+    if (s.found) begin
+      s.kind = SYMBOL_PAYLOAD;
+      s.index = 0;
+      s.last = s.burst_syms == 1;
+      s.name = {s.name, ", found"};
+      fk_dm_corr_cover(1, cover_chips);
+      s.despread = cover_chips;
+    end
     // one short chip gap gives a 127-cycle symbol
     s.short_chip = (draw(4) == 0) ? -1 : 1 + draw(CHIPS - 1);
     s.stall_chip = draw(CHIPS);
@@ -151,23 +205,40 @@ module fk_dm_corr_tb;
       default: s.winner = draw(ROWS);
     endcase
     plan.push_back(s);
+    return s.found;
   endfunction
 
+  // Marker repetitions from the second on are sent with the test, as the control sends
+  // them. A pass makes that repetition payload symbol 0 and ends the marker repetitions.
+  // The payload then runs for the rest of its planned symbols, and a burst that does not
+  // pass is given its planned payload from symbol 0. marker_fill sets the chips of each
+  // marker repetition, and estimate_fill those of the ESTIMATE repetitions.
   function automatic void add_burst(string name, int pull, int estimate, int marker, int payload,
-                                    bit code_slot, bit extremes);
+                                    bit code_slot, bit extremes, int amp_reps = 8,
+                                    int amplitude_q = 0, int marker_fill[$] = {},
+                                    int estimate_fill = 0);
+    bit found;
+    int first;
+    plan_amp_reps = amp_reps;
+    plan_burst_syms = payload;
+    plan_amplitude = amplitude_q;
     for (int r = 0; r < pull; r++) begin
-      add_symbol($sformatf("%s pull-in %0d", name, r), SYMBOL_PULL_IN, 0, 0, code_slot,
-                 extremes ? 1 + r % 3 : 0);
+      void'(add_symbol($sformatf("%s pull-in %0d", name, r), SYMBOL_PULL_IN, 0, 0, code_slot,
+                       extremes ? 1 + r % 3 : 0));
     end
     for (int r = 0; r < estimate; r++) begin
-      add_symbol($sformatf("%s estimate %0d", name, r), SYMBOL_ESTIMATE, 0, 0, code_slot, 0);
+      void'(add_symbol($sformatf("%s estimate %0d", name, r), SYMBOL_ESTIMATE, 0, 0, code_slot,
+                       estimate_fill));
     end
-    for (int r = 0; r < marker; r++) begin
-      add_symbol($sformatf("%s marker %0d", name, r), SYMBOL_MARKER, 0, 0, code_slot, 0);
+    found = 0;
+    for (int r = 0; r < marker && !found; r++) begin
+      found = add_symbol($sformatf("%s marker %0d", name, r), SYMBOL_MARKER, 0, 0, code_slot,
+                         r < marker_fill.size() ? marker_fill[r] : 0, r > 0);
     end
-    for (int j = 0; j < payload; j++) begin
-      add_symbol($sformatf("%s payload %0d", name, j), SYMBOL_PAYLOAD, j, j == payload - 1,
-                 code_slot, (extremes && j < 3) ? 1 + j : 0);
+    first = found ? 1 : 0;
+    for (int j = first; j < payload; j++) begin
+      void'(add_symbol($sformatf("%s payload %0d", name, j), SYMBOL_PAYLOAD, j, j == payload - 1,
+                       code_slot, (extremes && j < 3) ? 1 + j : 0));
     end
   endfunction
 
@@ -247,6 +318,18 @@ module fk_dm_corr_tb;
         if (since == longint'(WINNER_CYCLE)) begin
           winner_c15 = '{valid: 1'b1, row: row_t'(current.winner)};
         end
+        if (marker_c1.valid != (since == longint'(MARKER_CYCLE) && current.marker_test)) begin
+          fail(current.name, $sformatf("marker test valid %0d at c%0d", marker_c1.valid, since));
+        end else if (marker_c1.valid) begin
+          markers_tested++;
+          markers_found += marker_c1.found;
+          if (marker_c1.found != current.found) begin
+            fail(current.name, $sformatf("marker test %0d, expected %0d", marker_c1.found,
+                                         current.found));
+          end else begin
+            passed++;
+          end
+        end
         if (symbol_c7.valid) begin
           if (since != longint'(ROWS_VALID_CYCLE)) begin
             fail(current.name, $sformatf("rows valid at c%0d", since));
@@ -277,6 +360,15 @@ module fk_dm_corr_tb;
   end
 
   task automatic send_symbol(symbol_t s);
+    // a new burst's configuration, with a gap after the last symbol's c0
+    if (burst_config.amp_reps != REPS_W'(s.amp_reps) ||
+        int'(burst_config.burst_syms) != s.burst_syms || int'(amplitude) != s.amplitude) begin
+      chip_s14 = '0;
+      repeat (4) @(negedge clk);
+      burst_config.amp_reps = REPS_W'(s.amp_reps);
+      burst_config.burst_syms = burst_syms_t'(s.burst_syms);
+      amplitude = AMPLITUDE_W'(s.amplitude);
+    end
     for (int k = 0; k < CHIPS; k++) begin
       if (k == s.stall_chip && s.stall > 0) begin
         chip_s14 = '0;
@@ -291,11 +383,12 @@ module fk_dm_corr_tb;
       };
       if (k == CHIPS - 1) begin
         symbol_info = '{
-            kind: s.kind,
-            index: burst_syms_t'(s.index),
-            last: s.last,
+            kind: s.sent_kind,
+            index: burst_syms_t'(s.found ? 0 : s.index),
+            last: s.found ? 1'b0 : s.last,
             code_slot: s.code_slot
         };
+        marker_test = s.marker_test;
         started.push_back(s);
       end
       @(negedge clk);
@@ -317,12 +410,20 @@ module fk_dm_corr_tb;
     rst_n = 1'b0;
     chip_s14 = '0;
     symbol_info = '0;
+    burst_config = '0;
+    marker_test = 1'b0;
+    amplitude = '0;
     winner_c15 = '0;
 
-    add_burst("burst 0", 6, 8, 3, 40, 1'b0, 1'b1);
-    add_burst("burst 1", 1, 1, 2, 1008, 1'b1, 1'b0);
-    add_burst("burst 2", 3, 2, 2, 5, 1'b0, 1'b1);
-    add_burst("burst 3", 15, 15, 17, 20, 1'b1, 1'b0);
+    add_burst("burst 0", 6, 8, 3, 40, 1'b0, 1'b1, 8, 300_000);
+    add_burst("burst 1", 1, 1, 2, 1008, 1'b1, 1'b0, 1, 0);
+    add_burst("burst 2", 3, 2, 2, 5, 1'b0, 1'b1, 2, 40_000);
+    add_burst("burst 3", 15, 15, 17, 20, 1'b1, 1'b0, 15, (1 << AMPLITUDE_W) - 1);
+    // +p, +p, -p, -p at full scale: found on the repetition after them
+    add_burst("burst 4", 6, 8, 6, 12, 1'b0, 1'b0, 8, 8 * 64 * CHIP_MAX, '{1, 1, 2, 2}, 1);
+    add_burst("burst 5", 6, 8, 6, 1, 1'b1, 1'b0, 8, 8 * 64 * CHIP_MAX, '{1, 1, 2, 2}, 1);
+    // the largest values: -p, -p at K_a 15 with the largest A_q, then +p
+    add_burst("burst 6", 1, 15, 4, 3, 1'b0, 1'b0, 15, (1 << AMPLITUDE_W) - 1, '{2, 2, 1}, 1);
     symbols = plan.size();
 
     repeat (3) @(negedge clk);
@@ -339,8 +440,13 @@ module fk_dm_corr_tb;
       fail("end", $sformatf("shortest symbol %0d cycles, expected %0d", shortest, SYMBOL_CYCLES_MIN
            ));
     end
+    if (markers_found < 3 || markers_tested - markers_found < 8) begin
+      fail("end", $sformatf("marker test passed %0d times in %0d", markers_found,
+                            markers_tested));
+    end
     $display("fk_dm_corr: %0d symbols, shortest %0d cycles, rows and sums by c%0d", symbols,
              shortest, WINNER_CYCLE + 8);
+    $display("fk_dm_corr: marker test passed %0d times in %0d", markers_found, markers_tested);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "fk_dm_corr unit test failed");

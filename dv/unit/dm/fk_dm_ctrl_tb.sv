@@ -4,7 +4,7 @@ module fk_dm_ctrl_tb;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned STROBE_GAP = 2;
   localparam int unsigned C0_DELAY = 5;
-  localparam int unsigned MARKER_DELAY = C0_DELAY + 8;
+  localparam int unsigned MARKER_DELAY = C0_DELAY + 1;
   localparam int unsigned ESTIMATE_DELAY = C0_DELAY + 75;
 
   // register values of the interface chapter and the register header
@@ -60,7 +60,7 @@ module fk_dm_ctrl_tb;
   dm_peak_t detect_all_peak_s15;
   dm_acquire_t decide_all_acquire;
   dm_chip_t timing_all_chip_s10;
-  dm_marker_t decide_ctrl_marker_c8;
+  dm_marker_t corr_ctrl_marker_c1;
   dm_estimate_t decide_ctrl_estimate;
   logic out_ctrl_overflow;
 
@@ -74,6 +74,8 @@ module fk_dm_ctrl_tb;
   dm_timing_start_t ctrl_timing_start;
   logic ctrl_timing_ending;
   dm_symbol_info_t ctrl_corr_symbol;
+  logic ctrl_corr_marker_test;
+  logic [AMPLITUDE_W-1:0] ctrl_corr_amplitude;
   dm_burst_end_t ctrl_burst_end;
   dm_state_e ctrl_state;
 
@@ -105,7 +107,7 @@ module fk_dm_ctrl_tb;
       .detect_all_peak_s15     (detect_all_peak_s15),
       .decide_all_acquire      (decide_all_acquire),
       .timing_all_chip_s10     (timing_all_chip_s10),
-      .decide_ctrl_marker_c8   (decide_ctrl_marker_c8),
+      .corr_ctrl_marker_c1     (corr_ctrl_marker_c1),
       .decide_ctrl_estimate    (decide_ctrl_estimate),
       .out_ctrl_overflow       (out_ctrl_overflow),
       .ctrl_all_restart        (ctrl_all_restart),
@@ -118,6 +120,8 @@ module fk_dm_ctrl_tb;
       .ctrl_timing_start       (ctrl_timing_start),
       .ctrl_timing_ending      (ctrl_timing_ending),
       .ctrl_corr_symbol        (ctrl_corr_symbol),
+      .ctrl_corr_marker_test   (ctrl_corr_marker_test),
+      .ctrl_corr_amplitude     (ctrl_corr_amplitude),
       .ctrl_burst_end          (ctrl_burst_end),
       .ctrl_state              (ctrl_state)
   );
@@ -219,11 +223,11 @@ module fk_dm_ctrl_tb;
     repeat (STROBE_GAP - 1) @(negedge clk);
   endtask
 
-  task automatic pulse_marker(input bit negative);
-    decide_ctrl_marker_c8.valid = 1'b1;
-    decide_ctrl_marker_c8.negative = negative;
+  task automatic pulse_marker(input bit found);
+    corr_ctrl_marker_c1.valid = 1'b1;
+    corr_ctrl_marker_c1.found = found;
     @(negedge clk);
-    decide_ctrl_marker_c8.valid = 1'b0;
+    corr_ctrl_marker_c1.valid = 1'b0;
   endtask
 
   task automatic pulse_estimate(input bit pass);
@@ -236,10 +240,11 @@ module fk_dm_ctrl_tb;
     decide_ctrl_estimate.valid = 1'b0;
   endtask
 
-  // one repetition of 64 strobes, with the decision unit's events after chip 63
+  // one repetition of 64 strobes, with the correlator's marker test result and the
+  // decision unit's estimate after chip 63
   task automatic repetition(input dm_state_e state_want, input dm_symbol_kind_e kind_want,
-                            input int index_want, input bit last_want, input bit marker_event,
-                            input bit negative, input bit estimate_event, input bit pass,
+                            input int index_want, input bit last_want, input bit test_want,
+                            input bit found, input bit estimate_event, input bit pass,
                             input bit ends);
     strobe(0);
     check(ctrl_state == state_want, $sformatf(
@@ -261,9 +266,11 @@ module fk_dm_ctrl_tb;
             last_want
             ));
     end
-    if (marker_event) begin
+    check(ctrl_corr_marker_test == test_want, $sformatf(
+          "marker test %0d, expected %0d", ctrl_corr_marker_test, test_want));
+    if (test_want) begin
       repeat (MARKER_DELAY - C0_DELAY) @(negedge clk);
-      pulse_marker(negative);
+      pulse_marker(found);
     end
     if (estimate_event) begin
       repeat (ESTIMATE_DELAY - C0_DELAY) @(negedge clk);
@@ -515,19 +522,20 @@ module fk_dm_ctrl_tb;
         "repetition counts sampled at detection");
 
     preamble(6, 8, 1'b1);
-    for (int rep = 14; rep < 20; rep++) begin
-      repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, rep == 16, 0, 0, 0);
+    check(ctrl_corr_amplitude == 22'h2A_5A5A, "A_q to the correlator");
+    // the first MARKER repetition has no test, as the test looks two repetitions back
+    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 0);
+    for (int rep = 15; rep < 22; rep++) begin
+      repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, 0, 0, 0, 0);
     end
     read_expect(A_FREQ_EST, 0);
+    check(ctrl_state == STATE_MARKER, "MARKER while the test fails");
     repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, 1, 0, 0, 0);
-    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, 1, 0, 0, 0);
-    @(negedge clk);
-    check(ctrl_state == STATE_PAYLOAD, "PAYLOAD after the second negative repetition");
+    check(ctrl_state == STATE_PAYLOAD, "PAYLOAD after the repetition that passes the test");
     read_expect(A_FREQ_EST, 32'hFFFF_FB2E);
     read_expect(A_AMPLITUDE, 32'h002A_5A5A);
     read_expect(A_NOISE_SUM, 32'(42'h3_1234_5678 >> 10));
     read_expect(A_GAIN, 32'h0000_BEEF);
-    repetition(STATE_PAYLOAD, SYMBOL_PAYLOAD, 0, 0, 0, 0, 0, 0, 0);
     repetition(STATE_PAYLOAD, SYMBOL_PAYLOAD, 1, 0, 0, 0, 0, 0, 0);
     repetition(STATE_PAYLOAD, SYMBOL_PAYLOAD, 2, 1, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_SEARCH, "SEARCH after the last symbol");
@@ -545,7 +553,7 @@ module fk_dm_ctrl_tb;
     check(ctrl_all_config.burst_syms == 10'd5 && ctrl_all_config.code_slot == 1'b0,
           "second burst takes the values written during the first");
     preamble(6, 8, 1'b0);
-    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, 1, 0, 0, 1);
+    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_SEARCH, "SEARCH after a failed signal test");
     check(end_seen.cause == END_SIGNAL_TEST, "end cause signal test");
     read_expect(A_FALSE_DETECTS, 1);
@@ -561,10 +569,11 @@ module fk_dm_ctrl_tb;
     check(ctrl_state == STATE_ESTIMATE, "burst runs on after ENABLE cleared");
     write_expect(A_CTRL, 32'h1, 1'b1);
     accepted(A_DET_REPS, 32'd7);
-    for (int rep = 14; rep <= 33; rep++) begin
-      repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, rep[0], 0, 0, 0);
+    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 0);
+    for (int rep = 15; rep <= 33; rep++) begin
+      repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, 0, 0, 0, 0);
     end
-    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, 0, 0, 0, 1);
+    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_IDLE, "IDLE after a burst with ENABLE cleared");
     check(end_seen.cause == END_TIMEOUT, "end cause timeout");
     read_expect(A_FALSE_DETECTS, 2);
@@ -575,6 +584,26 @@ module fk_dm_ctrl_tb;
     check(ctrl_state == STATE_SEARCH, "SEARCH after ENABLE set again");
     write_expect(A_CTRL, 32'h0, 1'b0);
     check(ctrl_state == STATE_IDLE, "IDLE after ENABLE cleared in SEARCH");
+  endtask
+
+  // a burst of one symbol runs one repetition past it, despread as in MARKER
+  task automatic test_one_symbol();
+    accepted(A_BURST_SYMS, 32'd1);
+    write_expect(A_CTRL, 32'h1, 1'b0);
+    detect_and_acquire(16'd9000, 2'sd0);
+    preamble(6, 8, 1'b1);
+    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 0);
+    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, 0, 0, 0, 0);
+    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, 1, 0, 0, 0);
+    check(ctrl_state == STATE_PAYLOAD && ctrl_timing_ending, "one symbol: PAYLOAD, ending");
+    repetition(STATE_PAYLOAD, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 1);
+    check(ctrl_state == STATE_SEARCH, "one symbol: SEARCH after the repetition past it");
+    check(end_seen.cause == END_PAYLOAD && int'(end_seen.marker_rep) == 15, $sformatf(
+          "one symbol: burst end cause %0d marker %0d", end_seen.cause, end_seen.marker_rep));
+    read_expect(A_BURSTS, 2);
+    read_expect(A_FALSE_DETECTS, 2);
+    write_expect(A_CTRL, 32'h0, 1'b0);
+    accepted(A_BURST_SYMS, 32'd1008);
   endtask
 
   // ENABLE cleared in the cycle of the detection: the detection is taken
@@ -601,7 +630,7 @@ module fk_dm_ctrl_tb;
     detect_ctrl_cross_s15.valid = 1'b0;
     check(!err && rdata == 0, "ENABLE cleared at detection");
     check(ctrl_state == STATE_ACQUIRE, "detection taken while ENABLE clears");
-    read_expect(A_DETECTS, 4);
+    read_expect(A_DETECTS, 5);
   endtask
 
   task automatic test_overflow_count();
@@ -625,7 +654,7 @@ module fk_dm_ctrl_tb;
     detect_all_peak_s15 = '0;
     decide_all_acquire = '0;
     timing_all_chip_s10 = '0;
-    decide_ctrl_marker_c8 = '0;
+    corr_ctrl_marker_c1 = '0;
     decide_ctrl_estimate = '0;
     out_ctrl_overflow = 1'b0;
     sample_now = '0;
@@ -645,6 +674,7 @@ module fk_dm_ctrl_tb;
     test_full_burst();
     test_signal_test_fail();
     test_timeout();
+    test_one_symbol();
     test_overflow_count();
     test_clear_at_detection();
 

@@ -164,7 +164,6 @@ module fk_dm_decide_tb;
   rows_t rows_c7;
   dm_timing_sum_t timing_sum_c23;
   dm_winner_t winner_c15;
-  dm_marker_t marker_c8;
   logic signed [TIMING_PRODUCT_W-1:0] timing_product_c25;
   dm_loop_error_t timing_error_c26;
   dm_loop_error_t carrier_error_c33;
@@ -182,7 +181,6 @@ module fk_dm_decide_tb;
       .corr_all_rows_c7          (rows_c7),
       .corr_decide_timing_sum_c23(timing_sum_c23),
       .decide_corr_winner_c15    (winner_c15),
-      .decide_ctrl_marker_c8     (marker_c8),
       .decide_timing_product_c25 (timing_product_c25),
       .decide_timing_error_c26   (timing_error_c26),
       .decide_carrier_error_c33  (carrier_error_c33),
@@ -275,13 +273,11 @@ module fk_dm_decide_tb;
     bit seen_product;
     bit seen_timing;
     bit seen_phase;
-    bit seen_marker;
     bit seen_estimate;
     seen_winner = 0;
     seen_product = 0;
     seen_timing = 0;
     seen_phase = 0;
-    seen_marker = 0;
     seen_estimate = 0;
     for (int c = ROWS_VALID_CYCLE; c < ROWS_VALID_CYCLE + SYMBOL_CYCLES_MIN; c++) begin
       @(negedge clk);
@@ -298,12 +294,6 @@ module fk_dm_decide_tb;
       if (c == WINNER_CYCLE + 8) begin
         timing_sum_c23.valid = 1'b1;
         timing_sum_c23.sum   = '{i: TIMING_SUM_W'(s.le_re), q: TIMING_SUM_W'(s.le_im)};
-      end
-      if (marker_c8.valid) begin
-        seen_marker = 1;
-        expect_equal(s.name, "marker cycle", longint'(c), longint'(MARKER_SIGN_CYCLE));
-        expect_equal(s.name, "marker sign", longint'(marker_c8.negative),
-                     longint'(s.corr_re[0] < 0));
       end
       if (winner_c15.valid) begin
         seen_winner = 1;
@@ -360,9 +350,6 @@ module fk_dm_decide_tb;
     symbols_run++;
     if (!seen_winner || !seen_product || !seen_timing || !seen_phase) begin
       fail(s.name, "a per-symbol result missing within 127 cycles");
-    end
-    if (seen_marker != (s.kind == SYMBOL_MARKER)) begin
-      fail(s.name, "marker sign out of MARKER");
     end
     if (seen_estimate != s.estimate) begin
       fail(s.name, "estimate record missing within 127 cycles");
@@ -610,7 +597,7 @@ module fk_dm_decide_tb;
     set_config(THRESH_DEFAULT, 8, 6, 8, 24);
     repeat (3) @(negedge clk);
     expect_equal("reset", "valid outputs in reset",
-                 longint'({acquire.valid, estimate.valid, marker_c8.valid, winner_c15.valid,
+                 longint'({acquire.valid, estimate.valid, winner_c15.valid,
                            timing_error_c26.valid, carrier_error_c33.valid}), 0);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
