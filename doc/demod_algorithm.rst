@@ -388,7 +388,7 @@ every 64 chip strobes.
      - loops as before, sums Z and S_v
    * - MARKER
      - r = P + K_a to the marker
-     - tracking gains, folded phase error, marker test
+     - tracking gains, folded phase error, marker test from r = P + K_a + 1
    * - PAYLOAD
      - N symbols after the marker
      - tracking gains, decisions, metrics
@@ -427,12 +427,37 @@ Gain. The metric gain is G_q = min(65535, G_1, G_2) with ::
 
 G_1 is A / sigma^2 and G_2 is 43 / A, both with 20 fraction bits. A sequential
 divider forms the one selected by comparing 63 A_q^2 with 43 K_a S_v. It has
-the whole MARKER state to finish.
+the first MARKER repetition to finish, because payload symbol 0 can be
+repetition P + K_a + 1.
 
-Marker test. In MARKER each repetition's Re c(0) is tested for a negative sign.
-The marker is found at repetition r when Re c(0) < 0 at r and at r - 1, both
-in MARKER. The payload starts with repetition r + 1, which is despread by the
-cover from s_0. When no marker is found by repetition R + 1, the burst is a
+Marker test. The test decides on each repetition r of MARKER from r = P + K_a
++ 1 on whether the marker was the two repetitions before it, so that r is
+payload symbol 0. It uses v_r, 2 K_a times the real part of repetition r's
+correlation with p, which is formed from the derotated on-time chips z_k
+whatever the repetition is then despread by::
+
+    v_r = 2 K_a sum over k = 0 to 63 of p_k Re z_k
+
+The marker is found at r - 2 and r - 1 when ::
+
+    v_r > 2 v_(r-2) - A_q
+    v_r > 2 (v_(r-2) + v_(r-1)) - A_q
+    v_r < A_q - 2 (v_(r-2) + v_(r-1))
+
+with v_(r-2) from the last ESTIMATE repetition when r = P + K_a + 1. The
+three tests compare the likelihood of a marker at r - 2 and r - 1, followed by
+a payload symbol whose Re c(0) has mean zero, with those of a marker one
+repetition later, two repetitions later and not yet begun, for Gaussian values
+of mean A (p), -A (the marker) or zero, with A = A_q / K_a. Between a marker
+at its place and one a repetition early or late two repetitions differ, with
+a distance of 2.24 A between the means, so a wrong choice has the probability
+Q(1.12 A / sigma), against Q(A / sigma) for the sign of one repetition. No
+test asks for the sign of a single repetition, so a marker repetition near
+zero does not by itself move the marker.
+
+A repetition that passes is despread by the cover from s_0 as payload symbol
+0, and later ones as the following symbols. Every other MARKER repetition is
+despread by p. When the test on repetition R + 1 fails, the burst is a
 timeout. A signal test failure or a timeout decided on repetition r takes
 effect where a loop update of r would: the chip path stops after the strobe of
 chip 63 of repetition r + 1, FALSE_DETECTS counts, nothing is emitted and
@@ -442,6 +467,9 @@ signal test the marker test is not applied.
 Payload. Symbol j = 0 to N - 1 gives one beat of metrics with tuser equal to
 CODE_SLOT and tlast on j = N - 1. At the strobe of the last chip of symbol
 N - 1 the chip path stops and SEARCH resumes with the next filtered sample.
+When N is 1, symbol 0 is found only after its last chip, so the chip path
+runs one more repetition, which is despread by p as in MARKER and gives no
+beat, and stops at its last chip.
 The detector ran on through the burst, so a preamble that follows at once is
 found.
 
@@ -491,7 +519,8 @@ The model reports, and the testbench compares, the following values.
        phase and F as they are for chip 0, the 64 metrics in the payload
    * - Every detection
      - n_0, n*, q, theta, M_S, U, phase_0, Z, A_q, S_v, G_q, signal test, marker
-       repetition, how the burst ended and on which sample
+       repetition (the second one of the marker), how the burst ended and on
+       which sample
 
 Waveform generator
 ------------------
@@ -525,9 +554,11 @@ Model programs
      - Constant tables, FHT, CORDIC, interpolator and derotation; 18 bursts of
        200 symbols at Ec/N0 +10 dB over the corners of frequency, clock offset,
        timing phase and level, every symbol and the payload start checked; two
-       noiseless bursts back to back; a burst at Ec/N0 0 dB after false
-       detections on noise at a third of the threshold; two full bursts at Eb/N0 1.4 dB and one at
-       Ec/N0 +10 dB through the gf64 decoder model; 2e6 samples of noise at
+       noiseless bursts back to back; the marker test on set values; a burst
+       of one symbol, which ends one repetition after it; a burst at Ec/N0
+       0 dB after false detections on noise at a third of the threshold; two
+       full bursts at Eb/N0 1.4 dB and one at Ec/N0 +10 dB through the gf64
+       decoder model; 2e6 samples of noise at
        three levels with no detection at the default threshold, and the same
        at a third of it with every detection ending false and no beat; the
        scalar record access. It ends with ``N passed, N failed``.
@@ -563,6 +594,11 @@ through the whole chain takes about 0.3 s of one core, so each point of
 missed-burst and marker counts at the worst offsets come from runs with
 ``--acquire 1`` at 20,000 bursts, in which detection, the signal test and
 the marker test see the same samples as in a chain run of the same seed.
+
+The chain runs were made with the earlier marker test, which found the marker
+at r when Re c(0) < 0 at r and r - 1, and have not been made again with the
+present one. Their missed and marker-error columns count that test's
+outcomes, and their FERs include its marker errors, about 1 in 2,000 bursts.
 
 .. list-table:: Chain runs, random offsets, 20,000 bursts a point (``make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s``)
    :header-rows: 1
@@ -617,24 +653,37 @@ the chain FER at 1.6 dB is 0.0157 against 0.00067, with 4 bursts missed and
      - First detection after repetition 15
      - A / sigma, mean and deviation
    * - 1.6 dB, random offsets, seed 31
-     - 5 = 2.5e-4 (3, 2)
-     - 8 (2, 6)
+     - 3 = 1.5e-4 (3, 0)
+     - 0
      - 1
      - 3.51, 0.39
    * - 1.6 dB, worst offsets (``--corners 1``), seed 32
-     - 11 = 5.5e-4 (10, 1)
-     - 22 (7, 15)
+     - 10 = 5e-4 (10, 0)
+     - 5 (2, 3)
      - 9
      - 3.50, 0.40
    * - 1.4 dB, random offsets, seed 33
-     - 8 = 4e-4 (5, 3)
-     - 22 (4, 18)
+     - 5 = 2.5e-4 (5, 0)
+     - 4 (2, 2)
      - 2
      - 3.43, 0.39
+   * - 1.4 dB, random offsets, seed 1 (``make dmfer EBN0=1.4,1.6
+       FRAMES=20000 DMFER_ARGS="--acquire 1"``)
+     - 9 = 4.5e-4 (9, 0)
+     - 3 (0, 3)
+     - 1
+     - 3.43, 0.39
+   * - 1.6 dB, random offsets, seed 1 (the same run)
+     - 1 = 5e-5 (1, 0)
+     - 4 (2, 2)
+     - 0
+     - 3.51, 0.39
 
-No burst was missed for want of a detection. The missed-burst target (at most
-1e-3 at the chain's FER 1e-2 point) is met at random and at the worst
-offsets.
+No burst was missed for want of a detection or by the marker timeout. The
+missed-burst target (at most 1e-3 at the chain's FER 1e-2 point) is met at
+random and at the worst offsets. On the same bursts the earlier marker test
+took 8, 22, 22, 19 and 14 markers at a wrong repetition and missed 2, 1, 3,
+1 and 2 bursts by its timeout.
 
 .. list-table:: Other runs
    :header-rows: 1
@@ -653,23 +702,28 @@ offsets.
        every frame at this point, because unscaled metrics of 2 c(a) / N0
        clamp many rows at 63, which is the case that the cap 43 / A avoids.
    * - ``make dm-model-test``
-     - 36 passed, 0 failed
+     - 39 passed, 0 failed
 
 Limits
 ------
 
-* A marker is found at the wrong repetition in 4e-4 to 1.1e-3 of bursts at
-  1.4 and 1.6 dB, where the design review asks for none. At these points a
-  repetition's A / sigma is about 3.5, so one Re c(0) takes the wrong sign now
-  and then: the last preamble repetition near zero gives an early marker, and
-  a first or second marker repetition at zero or above gives a late one or a
-  timeout. The three cases come in about equal numbers. With one repetition
-  seen at a time, the last preamble repetition and the first marker
-  repetition cannot be told apart by any threshold or count, so removing
-  these errors takes a look-ahead of one repetition or a longer marker. Late
-  first detections, whose ESTIMATE window covers the marker, add 1 to 9 of
-  20,000, and one burst at 1.4 dB locked 180 degrees off after the
-  acquisition loop left its phase near 90 degrees.
+* A marker is still found at a wrong repetition in up to 2.5e-4 of bursts at
+  1.4 and 1.6 dB (0 to 5 in 20,000 in the runs above), where the design
+  review asks for none. Of the 16 in those runs, 13 are one repetition late
+  or early. In the late ones the first marker repetition comes out near zero
+  and payload symbol 0, despread by p, strongly negative, which the test
+  cannot tell from a marker one repetition later. Two more, 2 and 7
+  repetitions early, come where the carrier phase had turned by about 100
+  degrees in MARKER, and one burst at 1.4 dB locked 180 degrees off in
+  PULL-IN, which loses it with any marker test. A
+  longer marker or a look-ahead of more than one repetition would be needed
+  to lower them further.
+* A first detection so late that the first marker repetition falls in the
+  last ESTIMATE repetition still finds the marker, but that repetition's
+  phase error is taken over the full circle and turns the carrier, and Z
+  loses two repetitions' worth of A. One whose ESTIMATE window covers both
+  marker repetitions takes payload repetitions for the marker or is lost by
+  the timeout.
 * The signal test cannot hold both of its bounds below 1e-6 at K_a = 8.
   Noise passes with probability (1 + 2 S^2 / 126)^(-63 K_a / 2), 1.8e-7 at
   S = 2. Bursts at 1.4 dB failed it in 4 of 20,000 timely detections (2e-4),

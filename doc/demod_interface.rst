@@ -167,12 +167,14 @@ cycle of the detection the block samples BURST_SYMS, CODE_SLOT, PRE_REPS,
 PULL_REPS, AMP_REPS and the four gain registers, which the burst uses to its
 end, and DETECTS counts. The correlator's repetitions are numbered from 0,
 the first PULL_IN repetition. A burst whose signal test fails, or whose
-marker has not been found by the end of repetition R + 1, is a false
+marker test has not passed by the end of repetition R + 1, is a false
 detection. Nothing is emitted, FALSE_DETECTS counts it, and the block leaves
 the burst at the last chip of the repetition after the one that decided it.
-A burst that finds its marker enters PAYLOAD, where the burst status
-registers are loaded, and leaves at the last chip of symbol N - 1, when
-BURSTS counts it. The threshold is tested again from the filtered sample after
+The marker is found on the repetition after it, which is payload symbol 0,
+and the block enters PAYLOAD when that repetition is complete. The burst
+status registers are loaded then. The block leaves the burst at the last chip
+of symbol N - 1, or when N is 1 at the last chip of the repetition after
+symbol 0, and BURSTS counts it. The threshold is tested again from the filtered sample after
 the one that completed that last chip. In every state but PAYLOAD the block
 emits nothing.
 
@@ -487,7 +489,8 @@ Errors and flow control
 
    * - Case
      - Behaviour
-   * - Signal test failed, or no marker by the end of repetition R + 1
+   * - Signal test failed, or no marker test passed by the end of repetition
+       R + 1
      - False detection. Back to SEARCH, FALSE_DETECTS counts, nothing is
        emitted.
    * - Output buffer full when a symbol's beat is written

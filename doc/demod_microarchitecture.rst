@@ -55,9 +55,9 @@ Units
        table, derotation of both chip streams, PI loop.
    * - Symbol correlator
      - ``fk_dm_corr``
-     - Ping-pong chip buffers, PN cover generator, despreading, 64-point fast
-       Hadamard transform, timing error sum of the winning row over the
-       half-chip samples.
+     - Ping-pong chip buffers, marker test, PN cover generator, despreading,
+       64-point fast Hadamard transform, timing error sum of the winning row
+       over the half-chip samples.
    * - Decision and estimation
      - ``fk_dm_decide``, with ``fk_dm_cordic`` and ``fk_dm_divider``
      - Argmax, CORDIC shared by four jobs, timing error, amplitude and noise
@@ -261,7 +261,22 @@ again from the seed at c23, and after a payload symbol it runs on, so the
 chips ready at the c0 of payload symbol 0 are s_0 to s_63 whichever
 repetition carried the marker. Because despreading is applied to the buffered
 symbol, the choice between p and the cover is made at c0 from the symbol's
-kind and needs no guess about the marker.
+kind.
+
+The marker test of the algorithm chapter is made at c0 of the repetition
+that it decides on, so that a repetition that passes is despread by the cover
+as payload symbol 0 with no second pass and no change of latency. The
+correlator sums v_r as the chips are written: each on-time chip's real part,
+negated where p is -1, times 2 K_a, into a 23-bit register that the chip 0 of
+the next repetition restarts. At c0 the register holds v_r, and two more hold
+v_(r-1) and v_(r-2), shifted at every c0. From these and A_q two 26-bit
+bounds are registered in every cycle, the larger of 2 v_(r-2) - A_q and
+2 (v_(r-2) + v_(r-1)) - A_q and the negation of the second, so that the test
+at c0 is two compares. The control asks for the test with
+``ctrl_corr_marker_test``, handed over with the symbol information, on MARKER
+repetitions from P + K_a + 1 of a burst that has not been ended. When the test
+passes, the correlator latches the symbol as payload symbol 0, with the last
+flag set if N is 1, and reports the result to the control in c1.
 
 The timing error sum is formed from the half-chip hold buffer and the winner's
 row. It is the sum over chips k = 0 to 62 of (w_k - w_(k + 1)) times half-chip
@@ -280,16 +295,18 @@ Symbol schedule
      - Work
      - Unit
    * - c0
-     - Buffer swap, despreading, transform load. The control's symbol
-       information (kind, payload index, last, code slot) is latched with
-       the symbol.
+     - Buffer swap, marker test, despreading, transform load. The control's
+       symbol information (kind, payload index, last, code slot) is latched
+       with the symbol, as payload symbol 0 when the marker test passes.
      - corr, ctrl
+   * - c1
+     - Marker test result to the control.
+     - corr
    * - c1 to c6
      - Six butterfly stages.
      - corr
    * - c7
-     - c(0) into Z in ESTIMATE, the sign of Re c(0) to the control in
-       MARKER.
+     - c(0) into Z in ESTIMATE.
      - decide
    * - c7 to c14
      - Argmax over eight rows a cycle by an eight-way compare and a running
@@ -341,7 +358,8 @@ the timing loop's proportional step can move one strobe by up to half a sample,
 so a symbol is never shorter than 127.4 samples. The transform register is read
 until c69, the half-chip hold buffer and the cover chips until c22. No job of
 one symbol overlaps the same job of the next. The divider runs once a burst and
-has at least two marker repetitions before the first payload symbol needs G.
+has at least the first MARKER repetition to finish before the first payload
+symbol needs G.
 
 A burst ends at the strobe of a last chip (the interface chapter, Burst
 sequence), while that symbol is still to be processed. The detector's next
@@ -443,28 +461,36 @@ Control
      - Chip 0 of repetition P + K_a
      - MARKER
    * - MARKER
-     - Second negative repetition in a row (its c8). The burst status
-       registers are loaded.
+     - Marker test passed (c1 of the repetition that it makes payload symbol
+       0). The burst status registers are loaded.
      - PAYLOAD
    * - MARKER
      - Last chip of repetition P + K_a after a failed signal test, or of
-       repetition R + 2 after repetition R + 1 ended without a marker.
+       repetition R + 2 after the marker test on repetition R + 1 failed.
        FALSE_DETECTS counts.
      - SEARCH or IDLE
    * - PAYLOAD
-     - Last chip of symbol N - 1. BURSTS counts.
+     - Last chip of symbol N - 1, or when N is 1 of the repetition after it.
+       BURSTS counts.
      - SEARCH or IDLE
 
 The return goes to IDLE when CTRL.ENABLE is clear. Every transition after
 ACQUIRE is tied to a chip strobe or to the processing of a repetition, which
 the strobes drive, so the state follows the waveform and never a count of
 clocks. The decisions that end a burst are ready long before the end. The
-marker sign is known at c8 and the signal test at c75 of a repetition, while
-the end they cause comes at the last chip of the next repetition. On leaving a
-burst the control passes the last strobe's sample number to the detector, which
-tests crossings from the next sample. The timing unit produces no strobe after
-the burst's last chip. The repetition after the second negative marker
-repetition is payload symbol 0, whose c0 comes after the transition to PAYLOAD.
+marker test result is known at c1 and the signal test at c75 of a repetition,
+while the end they cause comes at the last chip of the next repetition. On
+leaving a burst the control passes the last strobe's sample number to the
+detector, which tests crossings from the next sample. The timing unit produces
+no strobe after the burst's last chip.
+
+The repetition that passes the marker test has been counted as a repetition
+at its last chip, so on the result the control takes one off the repetition
+count and sets the payload count to 1, and the next repetition is handed over
+as payload symbol 1. When N is 1 that count already equals N. The control then
+raises ``ctrl_timing_ending`` at once and hands the next repetition over as a
+MARKER repetition without the test, which gives no beat, and the burst ends at
+its last chip.
 
 The APB slave follows the decoder's register block. The address is decoded in
 the setup phase and registered, and the access phase completes with no wait
@@ -542,10 +568,19 @@ change only between bursts or on an APB write.
      - ``dm_chip_t``
      - carrier, corr
      - Derotated chip.
-   * - ``ctrl_corr_symbol``
-     - ``dm_symbol_info_t``
+   * - ``ctrl_corr_symbol``, ``ctrl_corr_marker_test``
+     - ``dm_symbol_info_t``, logic
      - ctrl, corr
-     - What the next symbol is, latched at its c0.
+     - What the next symbol is, and whether the marker test applies to it,
+       latched at its c0.
+   * - ``ctrl_corr_amplitude``
+     - ``logic [AMPLITUDE_W-1:0]``
+     - ctrl, corr
+     - A_q of the running burst, for the marker test.
+   * - ``corr_ctrl_marker_c1``
+     - ``dm_marker_t``
+     - corr, ctrl
+     - Result of the marker test.
    * - ``corr_all_symbol_c7``, ``corr_all_rows_c7``
      - ``dm_symbol_t``, ``rows_t``
      - corr, decide and out
@@ -571,10 +606,6 @@ change only between bursts or on an APB write.
      - ``dm_burst_cfg_t``
      - ctrl, all
      - Configuration sampled at detection.
-   * - ``decide_ctrl_marker_c8``
-     - ``dm_marker_t``
-     - decide, ctrl
-     - Sign of Re c(0) in MARKER.
    * - ``decide_ctrl_estimate``
      - ``dm_estimate_t``
      - decide, ctrl
@@ -652,6 +683,10 @@ Smaller arrays are flops.
      - two streams x fill and hold x 64 x 22
      - 5,632 in four arrays of 1,408
      - flops, read 64 at once
+   * - Marker sums
+     - 3 x 23 and 2 x 26
+     - 121
+     - flops
    * - Transform register
      - 64 x 34
      - 2,176
