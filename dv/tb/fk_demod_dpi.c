@@ -97,7 +97,7 @@ void dmt_wave_sample(int k, int *in_i, int *in_q) {
   *in_q = dmt_wave_q[k];
 }
 
-/* a symbol that completes the start-of-frame marker, only in previews */
+/* payload symbol 0, whose marker test finds the marker, only in previews */
 #define DMT_EV_MARKER 8
 
 /* the copy of the last preview, as it stood after the step it returned */
@@ -114,8 +114,7 @@ int dmt_preview_events(int from, int to, int switch_at, int thresh, int events, 
   for (int k = from; k < to && k < dmt_wave_len; k++) {
     if (k == switch_at) copy->regs.thresh = thresh;
     int seen = fk_dm_sample(copy, dmt_wave_i[k], dmt_wave_q[k]);
-    if ((seen & FK_DM_EV_SYMBOL) && copy->sym.state == FK_DM_MARKER &&
-        copy->marker_rep == copy->sym.rep) {
+    if ((seen & FK_DM_EV_SYMBOL) && copy->sym.state == FK_DM_PAYLOAD && copy->sym.symbol == 0) {
       seen |= DMT_EV_MARKER;
     }
     if ((seen & events) && --count <= 0) {
