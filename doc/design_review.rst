@@ -620,8 +620,13 @@ after it.
        eight iterations with all 1,008 decisions wrong, where c = 0
        converges in five iterations.
      - Serious
-     - The gf64 tables keep c = 0, and gf64's error-rate miss is listed.
-     - ``make dm-model-test``, 36 passed.
+     - The gf64 tables kept c = 0 until Q' of 7 bits for the update
+       (row 43) ended the runaway. The sweep with that rule gives
+       ``codes/r075.json`` and the gf64 test codes ``full``, ``stall`` and
+       ``mid`` c = 1. The burst now ends with 1 of 1,008 decisions wrong at
+       c = 1 and decodes at c = 0.
+     - ``make dm-model-test``: this burst is a listed known issue, every
+       other case passes.
    * - 38
      - In the demodulator's netlist started from X, ``m_axis_tlast`` and
        ``m_axis_tuser`` were unknown on every edge from the first in reset
@@ -685,13 +690,21 @@ after it.
        subtraction of its own old message (26, against L = 22) turned the
        decision, after which the turns spread.
      - Serious
-     - Not fixed. The update would take Q' clipped at 127 and the check
-       node Q' clipped at 63, which a probe of the model showed to remove
-       every runaway it was run on. Row 37's choice of c = 0 does not avoid
-       it. Listed as a known issue.
+     - The update adds Q' saturated at 127, and the check node takes
+       min(63, Q') scaled by 0.75, in the decoding-algorithm chapter, the
+       model and the RTL. The VN lane makes one 7-bit permutation and clips
+       its output toward the check node, the LLR update's D2N and delay
+       line carry 7 bits, and its S8 sum is clamped at 127. The bound
+       checkers state both relations. The bounds of rows 16 and 24 (a
+       write-back of at most 110, a sum of 7 bits) no longer hold.
      - ``make fer VARIANT=gf64 EBN0=1.0,1.25,1.5 FRAMES=2000 FER_FLOAT=0
-       FER_RUNAWAY=1``: 0, 8 and 8 frames with every decision wrong at
-       c = 0. No test covers it.
+       FER_RUNAWAY=1``, c = 0 and 1: no failed frame with over half of its
+       decisions wrong (1,856 and 1,311 failed frames). ``make test``, tests
+       ``runaway`` (error-rate frames that ran away before, each now
+       decoded) and every write-back compared with the model. On
+       ``dv/tests/cases/gf32/mid2.json`` failed frames still end with every
+       decision wrong at offsets 1, 2 and 4 (not at its table's 3), a
+       listed known issue.
    * - 44
      - The equivalence check of the demodulator's routed netlist, built
        flat, ended without an answer after 3,600 s, with 314 compare points
