@@ -5,6 +5,7 @@
 
 #include "fk_chan.h"
 #include "fk_core.h"
+#include "fk_mix.h"
 #include "fk_model.h"
 
 static int passed;
@@ -673,6 +674,89 @@ static void decode_tests(const char *path, const char *gen, const char *work) {
   fclose(dump);
 }
 
+/*
+ * Frames of the error-rate program (seed 1, frame number frame at point number point) that
+ * ended all eight iterations with every decision wrong while Q' was clipped at 63 for the
+ * update as well. Q' of 7 bits decodes them, but for one that keeps a wrong decision.
+ */
+typedef struct {
+  const char *code;
+  int recover;
+  double ebn0;
+  int point;
+  int frame;
+  int wrong_max;
+} runaway_case_t;
+
+static const runaway_case_t runaway_cases[] = {
+    {"codes/r087.json", 2, 4.25, 0, 1889, 0}, {"codes/r087.json", 2, 4.5, 1, 904, 1},
+    {"codes/r075.json", 0, 1.5, 2, 266, 0},   {"codes/r075.json", 0, 1.5, 2, 667, 0},
+    {"codes/r075.json", 0, 1.5, 2, 706, 0},   {"codes/r075.json", 0, 1.5, 2, 732, 0},
+    {"codes/r075.json", 0, 1.5, 2, 736, 0},   {"codes/r075.json", 0, 1.5, 2, 1028, 0},
+    {"codes/r075.json", 0, 1.5, 2, 1565, 0},  {"codes/r075.json", 0, 1.5, 2, 1768, 0},
+};
+
+static void runaway_tests(void) {
+  static int x[FK_N_CAP], dec[FK_N_CAP], chan[FK_CHAN_LEN_CAP];
+  const char *loaded = NULL;
+  int code = -1;
+  for (size_t i = 0; i < sizeof(runaway_cases) / sizeof(runaway_cases[0]); i++) {
+    const runaway_case_t *c = &runaway_cases[i];
+
+    /* the loader holds a few tables only, so each code is loaded once */
+    if (!loaded || strcmp(loaded, c->code)) code = fk_chan_code_load(c->code);
+    loaded = c->code;
+    if (code < 0) {
+      check(0, "%s loads", c->code);
+      continue;
+    }
+    fk_field_t field;
+    fk_code_t tables;
+    int shift[FK_MB_CAP * FK_NB_CAP];
+    fk_field_init(&field, fk_chan_code_q(code));
+    tables.nb = fk_chan_code_nb(code);
+    tables.mb = fk_chan_code_mb(code);
+    fk_chan_code_tables(code, shift, tables.mult);
+    for (int b = 0; b < FK_MB_CAP; b++) {
+      for (int j = 0; j < FK_NB_CAP; j++) tables.shift[b][j] = shift[b * FK_NB_CAP + j];
+    }
+
+    /* the error-rate program's frame */
+    unsigned long long key = fk_mix64(fk_mix64(1) ^ ((unsigned long long)c->point << 32) ^
+                                      (unsigned long long)c->frame);
+    fk_chan_random_codeword(code, (int)(key & 0x7fffffff), x);
+    fk_chan_awgn_real(code, x, c->ebn0, fk_mix64(key), chan, NULL);
+
+    fk_trace_t trace;
+    fk_status_t status;
+    int n_total = fk_chan_code_n(code);
+    int m_total = tables.mb * field.z;
+    fk_decode_opt(&field, &tables, c->recover, 8, m_total, NULL, chan, &trace, dec, &status);
+    int wrong = 0;
+    for (int n = 0; n < n_total; n++) wrong += dec[n] != x[n];
+    int channel = hard_errors(field.q, n_total, x, chan);
+
+    /* write-backs from a Q' above 63, which the old clip would have cut */
+    int above = 0;
+    for (int k = 0; k < trace.layers; k++) {
+      for (int j = 0; j < tables.nb; j++) {
+        int r[FK_Q_CAP];
+        const unsigned char *llr = &trace.llr[((size_t)k * tables.nb + j) * field.q];
+        fk_c2v_core(&field, &trace.cn[k], j, c->recover, r);
+        int found = 0;
+        for (int a = 0; a < field.q; a++) found |= llr[a] - r[a] > 63;
+        above += found;
+      }
+    }
+    fk_trace_free(&trace);
+    check(wrong <= c->wrong_max && (c->wrong_max > 0 || status.converged) && wrong < channel &&
+              above > 0,
+          "%s frame %d at %.2f dB, offset %d: %d wrong decisions (at most %d), %d wrong "
+          "channel symbols, %d write-backs from Q' above 63",
+          c->code, c->frame, c->ebn0, c->recover, wrong, c->wrong_max, channel, above);
+  }
+}
+
 int main(int argc, char **argv) {
   const char *work = ".";
   const char *gen_code = NULL;
@@ -699,6 +783,7 @@ int main(int argc, char **argv) {
   conv_tests();
   pack_tests();
   offset_table_tests(work);
+  runaway_tests();
   for (int i = first; i < argc; i++) {
     decode_tests(argv[i], gen_code && !strcmp(gen_code, argv[i]) ? gen_file : NULL, work);
   }
