@@ -410,8 +410,9 @@ int dv_frame_corner(int code, int pattern, int seed) {
 }
 
 // Check-node corner cases of layer k, from the model's trace. The CN input is rebuilt as
-// Q'_j = L_new,j - R_new,j, which never saturates, and checked by running the check node
-// on it again. Returns -1 if that does not give the model's message, and otherwise bit 0
+// Q'_j = L_new,j - R_new,j, clipped at 63 as the check node takes it, and checked by
+// running the check node on it again. Where the update clamped L_new,j at 127 the
+// difference is below Q'_j, but R_new,j is at most 54, so both clip to 63. Returns -1 if that does not give the model's message, and otherwise bit 0
 // for two of beta_1 to beta_L with equal m1, bit 1 for m1 of beta_L equal to that of the
 // next symbol, bit 2 for a two-deviation candidate with p_k = p_l, bit 3 for an m1 among
 // the L smallest reached by two lanes.
@@ -433,10 +434,13 @@ int dv_model_corner(int handle, int k, int nb, int recover) {
     int qprime[FK_Q_CAP];
     for (int a = 0; a < q; a++) {
       qprime[a] = llr[a] - r[a];
-      if (qprime[a] < 0 || qprime[a] > 63) return -1;
+      if (qprime[a] < 0 || qprime[a] > 127) return -1;
     }
     if (qprime[zref[j]] != 0) return -1;
-    for (int e = 0; e < q; e++) qs[j][e] = (3 * qprime[e ^ zref[j]] + 2) >> 2;
+    for (int e = 0; e < q; e++) {
+      int clipped = qprime[e ^ zref[j]] > 63 ? 63 : qprime[e ^ zref[j]];
+      qs[j][e] = (3 * clipped + 2) >> 2;
+    }
   }
   fk_msg_t again;
   fk_cn_core(&field, nb, (const int(*)[FK_Q_CAP])qs, zref, &again);
