@@ -8,6 +8,7 @@
 #include "svdpi.h"
 
 #include "fk_chan.h"
+#include "fk_mix.h"
 #include "fk_model.h"
 
 extern "C" {
@@ -181,6 +182,24 @@ int dv_frame_new(int code, int kind, int ebn0_mdb, int seed) {
   return id;
 }
 
+// frame number index at point number point of the model's error-rate program run with
+// seed run_seed, drawn from the same hash of the three numbers
+int dv_frame_fer(int code, int ebn0_mdb, int run_seed, int point, int index) {
+  Frame frame;
+  frame.code = code;
+  frame.handle = -1;
+  frame.x.assign(FK_N_CAP, 0);
+  frame.chan.assign(FK_CHAN_LEN_CAP, 0);
+  uint64_t key = fk_mix64(fk_mix64(static_cast<uint64_t>(run_seed)) ^
+                          (static_cast<uint64_t>(point) << 32) ^ static_cast<uint64_t>(index));
+  fk_chan_random_codeword(code, static_cast<int>(key & 0x7fffffff), frame.x.data());
+  fk_chan_awgn_real(code, frame.x.data(), ebn0_mdb / 1000.0, fk_mix64(key), frame.chan.data(),
+                    nullptr);
+  int id = next_frame++;
+  frames[id] = std::move(frame);
+  return id;
+}
+
 // input beat as a 384-bit vector, unused high words zero
 void dv_frame_beat(int id, int beat, svBitVecVal *data) {
   int words[12] = {0};
@@ -254,6 +273,69 @@ int dv_frame_symbol_errors(int id, const int *dec) {
 int dv_frame_syndrome(int id, const int *dec) {
   Frame *frame = find_frame(id);
   return frame == nullptr ? -1 : fk_chan_syndrome(frame->code, dec);
+}
+
+// symbols whose channel values alone point to another symbol, ties to the smaller value
+int dv_frame_channel_errors(int id) {
+  Frame *frame = find_frame(id);
+  if (frame == nullptr) {
+    return -1;
+  }
+  int n_total = fk_chan_code_n(frame->code);
+  int errors = 0;
+  for (int n = 0; n < n_total; n++) {
+    int hard = 0;
+    if (variant_q == 32) {
+      for (int k = 0; k < 5; k++) hard |= (frame->chan[n * 5 + k] < 0) << k;
+    } else {
+      for (int a = 1; a < 64; a++) {
+        if (frame->chan[n * 64 + a] > frame->chan[n * 64 + hard]) hard = a;
+      }
+    }
+    errors += hard != frame->x[n];
+  }
+  return errors;
+}
+
+// First live layer whose CN message or write-back differs between two recovery offsets,
+// or -1 if none does. The frame is decoded in model slot 2, which the testbench's
+// slots 0 and 1 never use.
+int dv_frame_offset_split(int id, int imax, int tau, int recover_a, int recover_b) {
+  Frame *frame = find_frame(id);
+  if (frame == nullptr) {
+    return -1;
+  }
+  int handles[2];
+  int offsets[2] = {recover_a, recover_b};
+  for (int i = 0; i < 2; i++) {
+    dv_model_set_code(2, frame->code, offsets[i]);
+    handles[i] = fk_model_decode(2, imax, tau, frame->chan.data());
+  }
+  int nb = fk_chan_code_nb(frame->code);
+  int layers[2] = {fk_model_layers(handles[0]), fk_model_layers(handles[1])};
+  int common = layers[0] < layers[1] ? layers[0] : layers[1];
+  int split = layers[0] == layers[1] ? -1 : common;
+  for (int k = 0; k < common && split < 0; k++) {
+    fk_msg_t msg[2];
+    int addr[2];
+    int zref[2];
+    int llr[2][FK_Q_CAP];
+    for (int i = 0; i < 2; i++) {
+      std::memset(&msg[i], 0, sizeof(fk_msg_t));
+      fk_model_cn(handles[i], k, &msg[i].theta, msg[i].sym, msg[i].intr, msg[i].extr,
+                  msg[i].pos_a, msg[i].pos_b, msg[i].zstar);
+    }
+    bool same = std::memcmp(&msg[0], &msg[1], sizeof(fk_msg_t)) == 0;
+    for (int j = 0; j < nb && same; j++) {
+      for (int i = 0; i < 2; i++) fk_model_llr(handles[i], k, j, &addr[i], &zref[i], llr[i]);
+      same = addr[0] == addr[1] && zref[0] == zref[1] &&
+             std::memcmp(llr[0], llr[1], sizeof(int) * variant_q) == 0;
+    }
+    if (!same) split = k;
+  }
+  fk_model_free(handles[0]);
+  fk_model_free(handles[1]);
+  return split;
 }
 
 void dv_frame_free(int id) {

@@ -26,6 +26,13 @@ package fk_tb_pkg;
     int ebn0_mdb,
     int seed
   );
+  import "DPI-C" function int dv_frame_fer(
+    int code,
+    int ebn0_mdb,
+    int run_seed,
+    int point,
+    int index
+  );
   import "DPI-C" function int dv_frame_saturated(
     int code,
     int pattern,
@@ -72,6 +79,14 @@ package fk_tb_pkg;
   import "DPI-C" function int dv_frame_syndrome(
     int id,
     input int dec[1008]
+  );
+  import "DPI-C" function int dv_frame_channel_errors(int id);
+  import "DPI-C" function int dv_frame_offset_split(
+    int id,
+    int imax,
+    int tau,
+    int recover_a,
+    int recover_b
   );
   import "DPI-C" function void dv_frame_free(int id);
   import "DPI-C" function int dv_model_layers(int handle);
