@@ -2159,6 +2159,180 @@ task automatic test_midsize();
   end
 endtask
 
+// slot tables from a code, then RECOVER rewritten with the given offset
+task automatic configure_slot_offset(input int slot, input int code, input int offset);
+  configure_slot(slot, code);
+  reg_write(slot_addr(slot, SLOT_CTRL), 0);
+  reg_write(slot_addr(slot, SLOT_RECOVER), offset);
+  reg_write(slot_addr(slot, SLOT_CTRL), 1);
+endtask
+
+// Frames of the error-rate runs on which Q' clipped at 63 for the update as well ended
+// all eight iterations with every decision wrong: gf32 on its full code (the error-rate
+// code) at offset 2, frames 1,889 at 4.25 dB and 904 at 4.5 dB of EBN0=4.25,4.5
+// FRAMES=2000, and gf64 on the error-rate code at offset 0, the eight such frames at
+// 1.5 dB of EBN0=1.0,1.25,1.5 FRAMES=2000. Q' of 7 bits for the update keeps the channel
+// value in a saturated a posteriori value, and the model then decodes every one of them
+// but gf32 frame 904, which ends with one wrong decision against 52 wrong channel symbols.
+task automatic test_runaway();
+  int code;
+  int offset;
+  int imax;
+  int ebn0[$];
+  int point[$];
+  int index[$];
+  int wrong_max[$];
+  int channel_wanted[$];
+  int channel[$];
+  tb_frame sent[$];
+  tb_frame fr;
+  if (Q == 32) begin
+    code = load_code("full");
+    offset = 2;
+    ebn0 = '{4250, 4500};
+    point = '{0, 1};
+    index = '{1889, 904};
+    wrong_max = '{0, 1};
+    channel_wanted = '{65, 52};
+  end else begin
+    code = dv_code_load("codes/r075.json");
+    if (code < 0) $fatal(1, "missing code codes/r075.json");
+    offset = 0;
+    index = '{266, 667, 706, 732, 736, 1028, 1565, 1768};
+    channel_wanted = '{126, 145, 138, 143, 145, 150, 139, 153};
+    foreach (index[i]) begin
+      ebn0.push_back(1500);
+      point.push_back(2);
+      wrong_max.push_back(0);
+    end
+  end
+  imax = 8;
+  configure_slot_offset(0, code, offset);
+  write_limits(imax, dv_code_param(code, CODE_MB) * int'(Z));
+  src_gap_pct = 10;
+  sink_ready_pct = 80;
+  foreach (index[i]) begin
+    fr = new(dv_frame_fer(code, ebn0[i], 1, point[i], index[i]), code, 0);
+    frame_by_id[fr.id] = fr;
+    channel.push_back(dv_frame_channel_errors(fr.id));
+    sent.push_back(fr);
+    send(fr);
+  end
+  wait_idle();
+  foreach (sent[i]) begin
+    fr = sent[i];
+    $display("RESULT %s frame=%0d ebn0=%0.2f offset=%0d channel_errors=%0d symbol_errors=%0d iterations=%0d converged=%0d",
+             test_name, index[i], ebn0[i] / 1000.0, offset, channel[i], fr.rx_errors, fr.iters,
+             fr.converged);
+    if (!fr.decoded || !fr.done) begin
+      fail($sformatf("frame %0d at %0d mdB not decoded", index[i], ebn0[i]));
+      continue;
+    end
+    if (channel[i] != channel_wanted[i]) begin
+      mismatch(fr, -1, -1, "test setup: wrong channel symbols of the error-rate frame",
+               channel_wanted[i], channel[i]);
+    end
+    if (wrong_max[i] == 0 && fr.converged != 1) mismatch(fr, -1, -1, "model CONVERGED", 1, 0);
+    if (fr.rx_errors > wrong_max[i]) begin
+      mismatch(fr, -1, -1, "symbol errors against the codeword", wrong_max[i], fr.rx_errors);
+    end
+  end
+endtask
+
+// A frame whose model trace is the same at its own offset and at the other slot's would
+// not show a decoder that took the wrong slot's offset, so the test counts such frames.
+int offsets_blind;
+
+function automatic tb_frame offset_frame(int code, int slot, frame_kind_e kind, int ebn0_mdb,
+                                         int own, int other);
+  tb_frame fr;
+  int split;
+  fr = new_frame(code, slot, kind, ebn0_mdb);
+  split = dv_frame_offset_split(fr.id, int'(IMAX_DEFAULT),
+                                dv_code_param(code, CODE_MB) * int'(Z), own, other);
+  offsets_blind += split < 0;
+  send(fr);
+  return fr;
+endfunction
+
+// two slots at different nonzero recovery offsets, their frames alternating back to back,
+// then slot 1 reloaded with a third offset while frames of slot 0 are in the block
+task automatic test_offsets();
+  int full_code;
+  int mid_code;
+  int codes[2];
+  int offset[2];
+  int ebn0[2];
+  int overlaps[2];
+  tb_frame sent[$];
+  tb_frame fr;
+  tb_frame next;
+  full_code = load_code("full");
+  mid_code = load_code("mid");
+  codes = '{full_code, mid_code};
+  // low enough that most frames decode for longer than the next frame takes to arrive
+  ebn0 = (Q == 32) ? '{3750, 3000} : '{1000, 750};
+  offset[0] = 1 + dv_rand(7);
+  offset[1] = 1 + (offset[0] + dv_rand(6)) % 7;
+  configure_slot_offset(0, full_code, offset[0]);
+  configure_slot_offset(1, mid_code, offset[1]);
+  src_gap_pct = 0;
+  sink_ready_pct = 70;
+  offsets_blind = 0;
+  $display("RESULT %s offsets slot0=%0d slot1=%0d", test_name, offset[0], offset[1]);
+
+  // alternating, one noiseless pair
+  for (int f = 0; f < 6; f++) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      sent.push_back(offset_frame(codes[slot], slot, (f == 2) ? KIND_CLEAN : KIND_AWGN,
+                                  ebn0[slot], offset[slot], offset[1-slot]));
+    end
+  end
+
+  // slot 1 waits for its last frame to leave before it takes the next offset up
+  wait_sent();
+  for (int f = 0; f < 3; f++) begin
+    sent.push_back(offset_frame(full_code, 0, KIND_AWGN, ebn0[0], offset[0], offset[1]));
+  end
+  offset[1] = offset[1] % 7 + 1;
+  if (offset[1] == offset[0]) offset[1] = offset[1] % 7 + 1;
+  $display("RESULT %s slot1 reloaded with offset %0d", test_name, offset[1]);
+  configure_slot_offset(1, mid_code, offset[1]);
+  for (int f = 0; f < 4; f++) begin
+    for (int slot = 1; slot >= 0; slot--) begin
+      sent.push_back(offset_frame(codes[slot], slot, KIND_AWGN, ebn0[slot], offset[slot],
+                                  offset[1-slot]));
+    end
+  end
+  wait_idle();
+
+  foreach (sent[i]) begin
+    if (!sent[i].decoded || !sent[i].done) fail($sformatf("frame %0d not decoded", sent[i].index));
+  end
+  $display("RESULT %s frames alike at both offsets=%0d", test_name, offsets_blind);
+  if (offsets_blind != 0) begin
+    fail($sformatf("test setup: %0d frames decode alike at both offsets", offsets_blind));
+  end
+
+  // boundaries where the next frame's first layer issued before the last write-back of
+  // the frame ahead, which came from the other slot
+  overlaps = '{0, 0};
+  for (int i = 0; i + 1 < done_q.size(); i++) begin
+    fr = done_q[i];
+    next = done_q[i+1];
+    if (!fr.decoded || !next.decoded || fr.slot == next.slot) continue;
+    if (next.t_last < fr.t_last + longint'(fr.term_offset + int'(STAGE_LLR_WRITE))) begin
+      overlaps[fr.slot]++;
+    end
+  end
+  $display("RESULT %s overlapping boundaries slot0 to slot1=%0d slot1 to slot0=%0d", test_name,
+           overlaps[0], overlaps[1]);
+  if (overlaps[0] < 2 || overlaps[1] < 2) begin
+    fail($sformatf("%0d and %0d overlapping boundaries between the slots, at least 2 each wanted",
+                   overlaps[0], overlaps[1]));
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": test_smoke();
@@ -2190,6 +2364,8 @@ task automatic run_test(input string name);
     "unwritten": test_unwritten();
     "unwrittenmult": test_unwrittenmult();
     "midsize": test_midsize();
+    "runaway": test_runaway();
+    "offsets": test_offsets();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
