@@ -140,6 +140,37 @@ also compared with the model's on every good frame.
        (gf64) on the two slots, with noiseless and noisy frames on random
        slots, gaps at the source, backpressure, and an early and a late
        tlast on the mid-size beat count.
+   * - ``runaway``
+     - Frames that ended all eight iterations with every decision wrong
+       while Q' was clipped at 63 for the update as well (design review, row
+       43). gf32 takes frames 1,889 and 904 of ``make fer VARIANT=gf32
+       EBN0=4.25,4.5 FRAMES=2000`` on its full code at offset 2, and gf64
+       the eight such frames at 1.5 dB of ``make fer VARIANT=gf64
+       EBN0=1.0,1.25,1.5 FRAMES=2000`` on ``codes/r075.json`` at offset 0.
+       The testbench draws each frame from the error-rate program's seed,
+       point and frame number, and checks its count of wrong channel
+       symbols. Every frame must end CONVERGED with the codeword sent, except
+       gf32 frame 904, which may keep one wrong decision (against 52 wrong
+       channel symbols), as the model's does. Run with SEED = 11 on both
+       builds while the RTL still clipped Q' at 63 for the update, where
+       every decision of every frame came out wrong (1,008 a frame on gf64,
+       930 on gf32). On gf64 with the RTL that keeps Q' at 7 bits it passed
+       with seeds 1 to 5 and 11, every frame converged in five or six
+       iterations. It has not been run on that RTL on gf32.
+   * - ``offsets``
+     - The full code on slot 0 and the mid-size code (17 x 3 blocks on gf32,
+       9 x 4 on gf64) on slot 1 at two different nonzero recovery offsets
+       drawn from the seed, with noisy frames alternating between the slots
+       back to back. At least two boundaries each way must have the next
+       frame's first layer issued before the last write-back of the frame
+       ahead. Slot 1 is then reloaded at a third offset while frames of slot
+       0 are in the block. Every frame must decode differently in the model
+       at the other slot's offset. Seeds 1 to 5 passed on both builds with
+       the model and the RTL of the rule that clipped Q' at 63 for the
+       update, with offsets of slot 0, slot 1 and its reload of (6, 5, 7),
+       (6, 2, 3), (5, 7, 1), (5, 6, 7) and (4, 5, 6). On gf64 with the RTL
+       that keeps Q' at 7 bits it passed with seeds 1 to 5 and 11. It has
+       not been run on that RTL on gf32.
 
 The frames that ``tausmall`` picks with SEED = 11 are these (small codes,
 Imax 6, ``make test``). Every one ended at the layer that the termination
