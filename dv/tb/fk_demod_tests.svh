@@ -781,7 +781,7 @@
         test_extremes();
       end
       "late_detect": begin
-        watchdog_cycles = 150_000;
+        watchdog_cycles = 400_000;
         test_late_detect();
       end
       "counter_load": begin
@@ -1195,79 +1195,204 @@
     return verdict;
   endfunction
 
-  // A strong burst, then noise, in which the detector fires late, then a weak burst at an
-  // offset from that detection. Strong bursts are drawn until one gives a late detection.
-  // The model's verdict on the weak burst comes from a preview of the whole trial.
-  task automatic test_late_detect();
-    int offsets[5] = '{100, 400, 700, 1400, 2800};
-    int base;
-    int strong_end;
-    int weak_end;
-    int late;
-    int late_end;
-    int tries;
-    int seed;
-    int bursts_before;
-    int payload_ends;
-    real freq;
-    real phase;
-    real ppm;
-    real frac;
+  typedef struct {
     string verdict;
+    int payload_ends;
+    int between;
+    longint first_cross;
+    longint busy_cross;
+    longint busy_end;
+    bit busy_false;
+  } trial_t;
+
+  // The model's records of a trial, from a preview of the wave from base with THRESH set to
+  // thresh from sample switch_at: the outcome of the burst from start to last_chip, its first
+  // detection, the detections from after to start, and the trial's first detection.
+  function automatic trial_t preview_trial(int base, real start, int last_chip, longint after,
+                                           int switch_at, int thresh);
+    trial_t trial;
+    longint end_sample;
+    trial.verdict = "lost";
+    trial.payload_ends = 0;
+    trial.between = 0;
+    trial.first_cross = -1;
+    trial.busy_cross = -1;
+    trial.busy_end = -1;
+    trial.busy_false = 1'b0;
+    for (int count = 1; count < 12; count++) begin
+      longint crossing;
+      bit payload;
+      if (dmt_preview_events(base, dmt_wave_length(), switch_at, thresh, EV_BURST, count) < 0) begin
+        break;
+      end
+      crossing = dmt_peek_burst(BURST_CROSS);
+      payload = dmt_peek_burst(BURST_END) == END_BY_PAYLOAD;
+      end_sample = dmt_peek_burst(BURST_END_SAMPLE);
+      if (count == 1) begin
+        trial.busy_cross = crossing;
+        trial.busy_end = end_sample;
+        trial.busy_false = !payload;
+      end
+      if (real'(crossing) < start) begin
+        if (crossing >= after) trial.between++;
+      end else if (trial.first_cross < 0) begin
+        trial.first_cross = crossing;
+      end
+      if (!payload) continue;
+      trial.payload_ends++;
+      if (end_sample > last_chip - 64 && end_sample < last_chip + 64) begin
+        trial.verdict = "received";
+      end else if (end_sample >= last_chip + 64) begin
+        trial.verdict = $sformatf("taken with its marker %0d repetitions late",
+                                  (end_sample - last_chip + 64) / 128);
+      end else if (real'(end_sample) > start) begin
+        trial.verdict = $sformatf("taken with its marker %0d repetitions early",
+                                  (last_chip - end_sample + 64) / 128);
+      end
+    end
+    return trial;
+  endfunction
+
+  function automatic string repetitions_into(longint crossing, real start);
+    if (crossing < 0) return "never detected";
+    return $sformatf("first detected %.1f repetitions into its preamble",
+                     (real'(crossing) - start) / 128.0);
+  endfunction
+
+  // feeds the rest of the wave, with THRESH set back at sample raise_at, and checks that the
+  // model and BURSTS count the bursts of the preview
+  task automatic play_trial(int raise_at, int payload_ends, output int bursts,
+                            output int design_bursts);
+    int bursts_before;
     logic [APB_DATA_W-1:0] design_before;
     logic [APB_DATA_W-1:0] design_after;
-    configure(16, 0);
-    enable();
+    bursts_before = count_bursts;
+    apb_read(ADDR_BURSTS, design_before);
+    fork
+      feed_rest();
+      if (raise_at >= 0) write_at_sample(raise_at, ADDR_THRESH, THRESH_DEFAULT);
+    join
+    settle();
+    apb_read(ADDR_BURSTS, design_after);
+    bursts = count_bursts - bursts_before;
+    design_bursts = int'(design_after - design_before);
+    expect_equal("bursts of the trial", bursts, payload_ends);
+    expect_equal("BURSTS of the trial", design_bursts, payload_ends);
+  endtask
+
+  // A false detection on noise at the low threshold, then a weak burst at an offset from it.
+  // THRESH is lowered while no sample is in flight and set back during ACQUIRE, where no
+  // crossing counts, so that the model takes both writes at the design's samples.
+  task automatic busy_trials();
+    int offsets[5] = '{100, 400, 700, 1400, 2800};
+    int base;
+    int detect_at;
+    int raise_at;
+    int weak_end;
+    int bursts;
+    int design_bursts;
+    longint crossing;
+    real start;
+    string summary;
+    trial_t trial;
     foreach (offsets[t]) begin
+      while (dmt_model_state() != MODEL_SEARCH) begin
+        add_noise(0.0255, 500);
+        feed_rest();
+        settle();
+      end
       settle();
       base = wave_next;
-      late = -1;
-      tries = 0;
-      while (late < 0 && tries < 40) begin
-        dmt_wave_cut(base);
-        add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.25, 16, 300, 0);
-        strong_end = dmt_wave_length();
-        seed = int'($urandom);
-        freq = dmt_uniform(-0.004, 0.004);
-        phase = dmt_uniform(0.0, TWO_PI);
-        ppm = dmt_uniform(-100.0, 100.0);
-        frac = dmt_uniform(0.0, 1.0);
-        add_weak_burst(seed, freq, phase, ppm, 6000.0 + frac);
-        late = dmt_preview_events(base, strong_end + 4000, -1, 0, EV_DETECT, 2);
-        tries++;
+      apb_write(ADDR_THRESH, THRESH_LOW);
+      add_noise(0.125, 6000);
+      detect_at = dmt_preview(base, dmt_wave_length(), EV_DETECT);
+      crossing = -1;
+      if (dmt_preview_events(base, dmt_wave_length(), -1, 0, EV_BURST, 1) >= 0) begin
+        crossing = dmt_peek_burst(BURST_CROSS);
       end
-      if (late < 0) begin
-        fail("no late detection after 40 strong bursts");
+      if (detect_at < 0 || detect_at > base + 3000 || crossing < base - 128) begin
+        fail("no false detection at the low threshold");
+        apb_write(ADDR_THRESH, THRESH_DEFAULT);
         feed_rest();
         continue;
       end
-      late_end = -1;
-      for (int count = 1; late_end <= late && count < 8; count++) begin
-        late_end = dmt_preview_events(base, dmt_wave_length(), -1, 0, EV_BURST, count);
-        if (late_end < 0) break;
-      end
+      raise_at = detect_at + 40;
 
-      // the weak burst's noise goes on after it, so that a payload taken late still ends
-      dmt_wave_cut(strong_end);
-      add_weak_burst(seed, freq, phase, ppm, real'(late - strong_end + offsets[t]) + frac);
+      // the noise is cut after the detecting sample; the weak burst's noise goes on after it,
+      // so that a payload taken late still ends
+      dmt_wave_cut(detect_at + 1);
+      start = real'(crossing + offsets[t]) + dmt_uniform(0.0, 1.0);
+      add_weak_burst(int'($urandom), dmt_uniform(-0.004, 0.004), dmt_uniform(0.0, TWO_PI),
+                     dmt_uniform(-100.0, 100.0), start - real'(detect_at + 1));
       weak_end = dmt_wave_length() - 40;
       add_noise(0.0255, 2500);
-      if (dmt_preview_events(base, dmt_wave_length(), -1, 0, EV_DETECT, 2) != late) begin
-        fail("the weak burst moved the late detection");
+      if (dmt_preview(base, dmt_wave_length(), EV_DETECT) != detect_at) begin
+        fail("the weak burst moved the false detection");
       end
-      verdict = preview_verdict(base, weak_end, payload_ends);
+      if (!thresh_order_free(raise_at, THRESH_DEFAULT)) begin
+        fail("the raise meets a crossing it can change");
+      end
+      trial = preview_trial(base, start, weak_end, base, raise_at, THRESH_DEFAULT);
+      if (trial.busy_cross != crossing) fail("the trial's first detection is not the one aimed at");
+      if (trial.busy_false && real'(trial.busy_end) < start && trial.verdict != "received") begin
+        fail($sformatf("a burst after the false detection had ended was %s", trial.verdict));
+      end
 
-      bursts_before = count_bursts;
-      apb_read(ADDR_BURSTS, design_before);
-      feed_rest();
-      settle();
-      apb_read(ADDR_BURSTS, design_after);
-      expect_equal("bursts of the trial", count_bursts - bursts_before, payload_ends);
-      expect_equal("BURSTS of the trial", longint'(design_after - design_before), payload_ends);
-      $display("RESULT late_detect: detection %0d samples after the strong burst (try %0d), busy %0d samples, weak burst %0d samples after it %s, %0d bursts in the model and %0d in BURSTS",
-               late - strong_end, tries, late_end - late, offsets[t], verdict,
-               count_bursts - bursts_before, design_after - design_before);
+      play_trial(raise_at, trial.payload_ends, bursts, design_bursts);
+      if (trial.busy_false) begin
+        summary = $sformatf("false, busy %0d samples, weak burst %0d samples after it %s",
+                            trial.busy_end - crossing, offsets[t],
+                            repetitions_into(trial.first_cross, start));
+      end else begin
+        summary = $sformatf("not false, weak burst %0d samples after it taken by that detection",
+                            offsets[t]);
+      end
+      $display("RESULT late_detect: detection at THRESH %0d %s, %s, %0d bursts in the model and %0d in BURSTS",
+               THRESH_LOW, summary, trial.verdict, bursts, design_bursts);
     end
+  endtask
+
+  // a weak burst at an offset from the end of one 12 dB stronger, which must be received
+  task automatic strong_trials();
+    int offsets[12] = '{0, 100, 200, 300, 400, 500, 600, 800, 1000, 1200, 1500, 2000};
+    int base;
+    int strong_end;
+    int weak_end;
+    int bursts;
+    int design_bursts;
+    real start;
+    trial_t trial;
+    foreach (offsets[t]) begin
+      settle();
+      base = wave_next;
+      add_burst(10.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.25, 16, 300, 0);
+      strong_end = dmt_wave_length();
+      start = real'(offsets[t]) + dmt_uniform(0.0, 1.0);
+      add_weak_burst(int'($urandom), dmt_uniform(-0.004, 0.004), dmt_uniform(0.0, TWO_PI),
+                     dmt_uniform(-100.0, 100.0), start);
+      start += real'(strong_end);
+      weak_end = dmt_wave_length() - 40;
+      add_noise(0.0255, 2500);
+      trial = preview_trial(base, start, weak_end, strong_end, -1, 0);
+      if (trial.verdict != "received") begin
+        fail($sformatf("a weak burst %0d samples after a strong one was %s", offsets[t],
+                       trial.verdict));
+      end
+
+      play_trial(-1, trial.payload_ends, bursts, design_bursts);
+      $display("RESULT late_detect: weak burst %0d samples after the strong burst %s, %s, %0d detections between them, %0d bursts in the model and %0d in BURSTS",
+               offsets[t], repetitions_into(trial.first_cross, start), trial.verdict,
+               trial.between, bursts, design_bursts);
+    end
+  endtask
+
+  task automatic test_late_detect();
+    configure(16, 0);
+    enable();
+    add_noise(0.0255, 2000);
+    feed_rest();
+    busy_trials();
+    strong_trials();
     finish_test();
   endtask
 
