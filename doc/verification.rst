@@ -894,6 +894,8 @@ to a THRESH write's access phase are tested against the old or the new
 value, and the model takes the new value from the sample accepted 14 cycles
 before. ``thresh`` therefore places each write where a copy of the model
 gives the same detections with the change at either end of that window.
+``late_detect`` lowers THRESH while no sample is in flight and places the
+write that sets it back in the same way.
 
 .. list-table:: Compared with the model
    :header-rows: 1
@@ -1011,7 +1013,8 @@ seed.
      - Two bursts of 126 symbols at Ec/N0 +10 dB, at levels 1/4 and 1/16,
        3,000 samples apart. Both must be received.
    * - ``strong_step``
-     - The same with the second burst 300 samples after the first.
+     - The same with the second burst 300 samples after the first one's last
+       chip. Both must be received.
    * - ``apb``
      - Reset values of every register, unmapped reads and writes, a write to
        every read-only register, each strobe low, each reserved bit of every
@@ -1078,13 +1081,23 @@ seed.
        0x000F1F0F for tracking. Whether each burst is received is reported,
        not required.
    * - ``late_detect``
-     - Five trials. A burst of 16 symbols at level 1/4 is followed by the
-       noise of a burst at 1/16, in which the detector fires late, and then
-       by that weaker burst with its preamble 100, 400, 700, 1,400 or 2,800
-       samples after the late detection. Strong bursts are drawn until one
-       gives such a detection. The weak burst's outcome (received, taken
-       with its marker late, or lost) is read from a copy of the model and
-       reported. BURSTS must count the model's bursts of each trial.
+     - Seventeen trials of bursts of 16 symbols at +10 dB. In the first five,
+       THRESH is lowered to 700 while no sample is in flight, so that noise at
+       level 1/8 gives a detection, which the signal test then rejects. THRESH
+       is set back to 2,800 during that detection's ACQUIRE, where no crossing
+       counts, at a sample where a copy of the model gives the same
+       detections with the change at either end of the interface's window. A
+       burst at level 1/16 then starts 100, 400, 700, 1,400 or 2,800 samples
+       after the detection sample, so that all but the last start while the
+       block is busy with the detection. In the other twelve, a burst at level 1/4 is
+       followed by one at 1/16 that starts 0, 100, 200, 300, 400, 500, 600,
+       800, 1,000, 1,200, 1,500 or 2,000 samples after its last chip. The
+       outcome of the burst at 1/16 (received, taken with its marker early or
+       late, or lost), the repetition of its preamble at which it is first
+       detected and the detections between the two bursts are read from a
+       copy of the model and reported. A burst that starts after a false
+       detection has ended, and every burst after a stronger one, must be
+       received, and BURSTS must count the model's bursts of each trial.
    * - ``counter_load``
      - Three bursts of 4 symbols, then noise at THRESH = 700. The first
        burst and the first false detection give the cycle in which STATUS
@@ -1112,9 +1125,9 @@ Results
    * - Run
      - Result
    * - ``make test-demod-top`` (SEED = 7)
-     - 19 of 19 passed in 16 s with one job, the build apart. ``random``:
-       2,788 repetitions and symbols, 26 detections and 2,079 beats
-       compared, each beat at exactly T_in + 57.
+     - 21 of 21 passed in 26 s with one job, the lint included and the
+       build apart. ``random``: 2,780 repetitions and symbols, 24 detections
+       and 2,079 beats compared, each beat at exactly T_in + 57.
        ``backpressure``: 3 overflows and 2 stand-ins, 65 beats at exactly
        T_in + 57 with the buffer empty and 4 later behind pending beats.
        ``requests``: 5,978 STATUS reads, 2 of them in a cycle in which the
@@ -1128,17 +1141,27 @@ Results
        ``long_bursts``: 2,071 repetitions and symbols and 2,016 beats
        compared in 268,735 cycles. Shortest symbol 127 cycles at one sample a
        clock.
-   * - ``make test-demod-sweep`` (seeds 1 to 20, 21 tests each)
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 21 tests each), with the
+       threshold test on E_n alone
      - 418 of 420 passed, 0 failed, 2 listed known issues (``strong_step``
        on seeds 11 and 15). The 420 runs compared 190,516 repetitions and
        symbols, 3,069 detections and 122,587 beats, and 121,907 beats were
-       valid at exactly T_in + 57 with the buffer empty, none early.
+       valid at exactly T_in + 57 with the buffer empty, none early. The
+       whole sweep has not been run with the held energy.
+   * - ``make test-demod-sweep DEMOD_TB_TESTS="late_detect strong_step"``
+       (seeds 1 to 20), with the held energy
+     - 40 of 40 passed in 78 s with one job. ``late_detect``: 26,810
+       repetitions and symbols, 680 detections (101 of them false) and
+       9,264 beats compared. ``strong_step``: 6,093 repetitions and symbols,
+       40 detections and 5,040 beats.
    * - The same, tests ``thresh``, ``status_load``, ``long_bursts``,
        ``extremes``, ``late_detect``, ``counter_load`` and ``short_gap``
        (seeds 1 to 20)
-     - 140 of 140 passed. Run time a test and seed: ``thresh`` 0.4 s, ``status_load``
-       0.4 s, ``long_bursts`` 2.5 s, ``extremes`` 0.6 s, ``late_detect``
-       1.0 s, ``counter_load`` 0.3 s, ``short_gap`` 0.4 s.
+     - 140 of 140 passed, with E_n alone and the earlier ``late_detect``.
+       Run time a test and seed: ``thresh`` 0.4 s, ``status_load`` 0.4 s,
+       ``long_bursts`` 2.5 s, ``extremes`` 0.6 s, ``late_detect`` 1.0 s,
+       ``counter_load`` 0.3 s, ``short_gap`` 0.4 s. The ``late_detect`` of
+       this tree runs 250,000 cycles, about 3 s.
 
 Two tests found faults of the design, which are fixed and now pass on every
 seed of the sweep. In ``enable_at_end``, a write that set ENABLE in the
@@ -1151,25 +1174,65 @@ state until the first clock edge, so the port checker or a unit checker
 failed at that edge on 6 of 20 seeds. The reset synchronizer now qualifies
 both its internal reset and its port gate by the level of ``rst_n``.
 
-In ``strong_step`` on seeds 11 and 15, the second burst, 12 dB weaker than
-the first and 300 samples after its last chip, is detected 1 (seed 15) or
-2.4 (seed 11) repetitions into its preamble, with the peak at the detection
-sample, and fails the signal test. A later detection takes its marker 7 or
-13 repetitions late, inside the payload, so the burst is lost. The model and
-the design agree on every record, so this is the algorithm's behaviour and
-not a difference of the design. Its cause has not been analysed.
+With the threshold test on the held energy, ``strong_step`` passed on every
+seed. The second burst was first detected 5 repetitions into its preamble on
+14 seeds and 6 on the other six, found its marker at repetition 26 or 25, and
+no other detection came. With E_n alone it was lost on seeds 11 and 15,
+where it was detected 1 and 2.4 repetitions into its preamble and failed the
+signal test.
 
-In ``late_detect`` the detector fired late after every strong burst drawn,
-406 to 995 samples after its last chip, and each such detection kept the
-block busy for 2,178 to 2,287 samples. A weak burst whose preamble began 100
-samples after the late detection was taken with its marker 1 to 14
-repetitions late on 19 seeds and lost on seed 7. On seed 3, for example, the
-block returned to SEARCH and detected the weak burst 17 repetitions into its
-preamble, so that its marker came while the block was still in ESTIMATE, and
-two negative payload repetitions in a row were then taken for the marker.
-Weak bursts from 400 samples after the late detection were received on every
-seed. The model and the design agree on every record, so these are figures
-of the algorithm.
+In the twelve trials of ``late_detect`` after a stronger burst, every burst
+at 1/16 was received on every seed (240 trials), with no detection between
+the two bursts. The repetition of its first detection falls from 6 or 7
+next to the stronger burst to 2 at 1,500 samples, as the stronger burst's
+energy leaves E_n and H.
+
+.. list-table:: First detection of the weaker burst, ``late_detect``, seeds 1 to 20
+   :header-rows: 1
+
+   * - Offset from the stronger burst's last chip (samples)
+     - Preamble repetition of the first detection (seeds)
+   * - 0
+     - 6 (8), 7 (12)
+   * - 100
+     - 6 (10), 7 (10)
+   * - 200
+     - 5 (3), 6 (17)
+   * - 300
+     - 5 (14), 6 (6)
+   * - 400
+     - 5 (17), 6 (3)
+   * - 500
+     - 4 (2), 5 (18)
+   * - 600
+     - 4 (12), 5 (8)
+   * - 800
+     - 4 (20)
+   * - 1,000
+     - 3 (20)
+   * - 1,200
+     - 2 (14), 3 (6)
+   * - 1,500
+     - 2 (20)
+   * - 2,000
+     - 1 (1), 2 (19)
+
+In the five trials after a detection on noise at THRESH = 700, every such
+detection failed the signal test and kept the block busy for 2,178 to 2,306
+samples. A burst whose preamble began 100 samples after the detection was
+first detected 17 or 18 repetitions into its preamble, once the block was
+back in SEARCH, and was taken with its marker 1 to 11 repetitions late on 19
+seeds and lost on seed 11. Counted from the repetitions (not traced), its
+ESTIMATE repetitions then reach repetition 32 or 33, where the marker is. Bursts at 400, 700, 1,400 and 2,800 samples were received
+on every seed, first detected 14 or 15, 12 or 13, 7 or 8 and 2 repetitions
+into their preambles. The model and the design agree on every record, so
+these are figures of the algorithm (design-review row 39), and the test
+reports them without failing. In a sweep of the same trials with other
+random draws, the detection on noise passed the signal test on two seeds of
+20 at 100 samples, because the burst's preamble filled its ESTIMATE
+repetitions. On one it received the burst, and on the other it found a
+marker about 14 repetitions early, so that 16 beats were emitted from the
+wrong repetitions and BURSTS counted them.
 
 Bursts of 4 symbols were followed by a false detection 124 or 125 samples
 after their last chip (``counter_load``, the first two bursts on every seed).
