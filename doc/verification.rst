@@ -1141,15 +1141,16 @@ Results
        ``long_bursts``: 2,071 repetitions and symbols and 2,016 beats
        compared in 268,735 cycles. Shortest symbol 127 cycles at one sample a
        clock.
-   * - ``make test-demod-sweep`` (seeds 1 to 20, 21 tests each), with the
-       threshold test on E_n alone
-     - 418 of 420 passed, 0 failed, 2 listed known issues (``strong_step``
-       on seeds 11 and 15). The 420 runs compared 190,516 repetitions and
-       symbols, 3,069 detections and 122,587 beats, and 121,907 beats were
-       valid at exactly T_in + 57 with the buffer empty, none early. The
-       whole sweep has not been run with the held energy.
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 21 tests each)
+     - 420 of 420 passed, 0 failed, no listed known issue, in 8.3 minutes
+       with one job. The 420 runs compared 206,323 repetitions and symbols,
+       3,353 detections (1,117 of them false) and 128,667 beats. 127,987
+       beats were valid at exactly T_in + 57 with the buffer empty and 80
+       later behind pending beats, none early. With the threshold test on
+       E_n alone the sweep had passed 418 of 420, with ``strong_step`` failing
+       as a listed known issue on seeds 11 and 15.
    * - ``make test-demod-sweep DEMOD_TB_TESTS="late_detect strong_step"``
-       (seeds 1 to 20), with the held energy
+       (seeds 1 to 20)
      - 40 of 40 passed in 78 s with one job. ``late_detect``: 26,810
        repetitions and symbols, 680 detections (101 of them false) and
        9,264 beats compared. ``strong_step``: 6,093 repetitions and symbols,
