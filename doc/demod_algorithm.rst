@@ -660,8 +660,10 @@ against the target of 1.0 dB. At the worst offsets
 (``make dmfer EBN0=1.6 FRAMES=3000 DMFER_SEED=21 DMFER_ARGS="--corners 1"``)
 the chain FER at 1.6 dB is 0.0157 against 0.00067, with 4 bursts missed and
 5 marker errors. These chain runs were made with the threshold test on E_n
-alone and have not been repeated with H_n. The acquisition runs and the noise
-run below were made with H_n.
+alone, the marker test of one repetition at a time and the decoder's Q' of
+6 bits for the update, and have not been repeated at 20,000 bursts a point.
+The acquisition runs below were made with the design of this chapter, and the
+noise run with H_n.
 
 .. list-table:: Missed bursts and marker errors, 20,000 bursts (``make dmfer EBN0=x FRAMES=20000 DMFER_SEED=s DMFER_ARGS="--acquire 1"``)
    :header-rows: 1
@@ -672,33 +674,34 @@ run below were made with H_n.
      - First detection after repetition 15
      - A / sigma, mean and deviation
    * - 1.6 dB, random offsets, seed 31
-     - 3 = 1.5e-4 (3, 0)
+     - 2 = 1e-4 (2, 0)
      - 0
      - 1
      - 3.51, 0.39
    * - 1.6 dB, worst offsets (``--corners 1``), seed 32
-     - 10 = 5e-4 (10, 0)
-     - 5 (2, 3)
-     - 9
+     - 11 = 5.5e-4 (11, 0)
+     - 6 (2, 4)
+     - 13
      - 3.50, 0.40
    * - 1.4 dB, random offsets, seed 33
-     - 5 = 2.5e-4 (5, 0)
+     - 6 = 3e-4 (6, 0)
      - 4 (2, 2)
-     - 2
+     - 3
      - 3.43, 0.39
    * - 1.4 dB, random offsets, seed 1 (``make dmfer EBN0=1.4,1.6
        FRAMES=20000 DMFER_ARGS="--acquire 1"``)
-     - 9 = 4.5e-4 (9, 0)
+     - 10 = 5e-4 (10, 0)
      - 3 (0, 3)
-     - 1
+     - 3
      - 3.43, 0.39
    * - 1.6 dB, random offsets, seed 1 (the same run)
      - 1 = 5e-5 (1, 0)
      - 4 (2, 2)
-     - 0
+     - 1
      - 3.51, 0.39
 
-No burst was missed for want of a detection or by the marker timeout. The
+These runs were made with both the held energy of the threshold test and the
+marker test with its look-ahead. No burst was missed for want of a detection or by the marker timeout. The
 missed-burst target (at most 1e-3 at the chain's FER 1e-2 point) is met at
 random and at the worst offsets. On the same bursts the earlier marker test
 took 8, 22, 22, 19 and 14 markers at a wrong repetition and missed 2, 1, 3,

@@ -110,7 +110,9 @@ symbol's processing starts.
      - Second Horner sum and third product.
    * - 9, 10
      - Products d_k and the leaving product, rounded. Ring written with
-       cq_k and ``|y_k|^2`` at the end of 9.
+       cq_k and ``|y_k|^2`` at the end of 9. Held energy H_k, the larger of
+       E_k and the energy held four blocks back, registered at the end of
+       9.
      - Scaling by one third, rounding. Chip strobe valid in 10
        (``timing_carrier_chip_s10``).
        Carrier phase to table address.
@@ -131,8 +133,8 @@ The threshold test of a sample is made in cycle 14, which bounds the THRESH
 case of the interface chapter's table at 16 cycles.
 
 A restart (CTRL.ENABLE set) clears the filter and correlator delay lines, the
-interpolator window, the energy sums, the peak window and the sample counters
-in one cycle. It also clears the valid bit of every stage of the front end,
+interpolator window, the energy sums, the held energies, the peak window and
+the sample counters in one cycle. It also clears the valid bit of every stage of the front end,
 the detector, the timing unit and the carrier unit, so the samples and chips
 in flight are dropped and none of them reaches a later unit. The sample
 offered in the cycle of the restart completes its handshake and is dropped
@@ -159,6 +161,13 @@ one for Q, in cycles 6 and 7, and the result is rounded to 12 bits (cq). The
 energy has one running sum for each sample parity, updated from ``|y|^2`` of
 the sample entering and of the one 128 K_det samples older, which the ring
 returns.
+
+For the threshold test the unit keeps, for each parity, the energy at the
+first sample of each of the last five blocks of 128 samples (ten 30-bit
+registers). In cycle 9 it takes the larger of E_k and the one four blocks
+back, which at a block's first sample is the next register down because the
+shift happens at the end of that cycle. The result feeds the level product in
+place of E_k.
 
 The algorithm's sum S_k = S_(k - 128) + d_k - d_(k - 128 K_det) needs the
 product that leaves the sum, which is made again from stored correlations
@@ -751,7 +760,7 @@ The figures are estimates from the unit contents, not from a synthesis run.
      -
    * - Detector
      - 32 k
-     - 3.5 k
+     - 3.8 k
      - 19
    * - Timing
      - 8 k
