@@ -177,7 +177,7 @@ first output beat is valid, with the sink ready, on the full codes
 | gf64 at 16 x 2 (`make test-top VARIANT=gf64 TB_CODES=dv/tests/cases/gf64/m2 TESTS=full8`, release 1.0) | | 1,047 cycles worst latency, 1,034 cycles a frame, 561 Mb/s | |
 | Top-level tests, every layer compared with the model (`make test`) | 28 of 28 | 28 of 28 | |
 | CN unit testbench against the model (`make test`, `test-cn`) | 8,282 checks | 8,282 checks | |
-| `make rtlfer VARIANT=gf32` and `make rtlfer VARIANT=gf64`, default points, 200 frames each, full codes of the test cases (gf32 with its recovery offset of 2, gf64 on the release 1.0 RTL) | 0 mismatches; FER 0.99, 0.265 and 0, 8.00, 6.29 and 3.38 iterations a frame at 3.5, 4.0 and 4.5 dB; worst latency 1,193 | 0 mismatches; FER 0.83, 0 and 0, 7.86, 4.05 and 3.00 iterations a frame at 1.0, 1.5 and 2.0 dB; worst latency 2,115 | |
+| `make rtlfer VARIANT=gf32` and `make rtlfer VARIANT=gf64`, default points, 200 frames each, full codes of the test cases (gf32 with its recovery offset of 2, gf64 on the release 1.0 RTL), not run again on this tree | 0 mismatches; FER 0.99, 0.265 and 0, 8.00, 6.29 and 3.38 iterations a frame at 3.5, 4.0 and 4.5 dB; worst latency 1,193 | 0 mismatches; FER 0.83, 0 and 0, 7.86, 4.05 and 3.00 iterations a frame at 1.0, 1.5 and 2.0 dB; worst latency 2,115 | |
 
 The error-rate figures use `codes/r087.json` (gf32, 30 x 4) and
 `codes/r075.json` (gf64, 16 x 4), Imax = 8 and tau = M, with the crossing of
@@ -185,14 +185,19 @@ FER 1e-2 interpolated on the logarithm of the FER between points. The
 decoding-algorithm chapter splits the loss between compression and
 fixed-point arithmetic (section Sources of the error-rate loss) and gives the
 sweep that chose each code's recovery offset (section Recovery offset per
-code). The gf32 tables of 30 x 4 blocks take an offset of 2. The gf64 tables
-keep 0, because a failing frame at an offset of 1 can end with every decision
-wrong.
+code). Since release 1.1 the variable-node step keeps Q' at 7 bits for the
+update and clips it at 63 toward the check node only, which ended the failed
+frames that finished with every decision wrong, and the offsets were chosen
+again with it: 2 on the gf32 tables of 30 x 4 blocks and 1 on the gf64
+tables of 16 x 4. The rows after the first were measured with Q' of 6 bits
+for the update, on the model of release 1.1.
 
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Eb/N0 at FER 1e-2, fixed-point model with the tables' offsets / floating point, 20,000 frames a point (`make fer VARIANT=gf32 EBN0=4.25,4.5 FRAMES=20000 FER_FLOAT=0`, `make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000`; the gf32 floating-point figure from `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000 FER_RECOVER=0`) | 4.32 / 4.14 dB, gap 0.18 dB | 1.43 / 1.08 dB, gap 0.35 dB | gap of 0.2 dB or less |
-| The same with no offset on gf32 (`FER_RECOVER=0`) and with an offset of 1 on gf64 (`make fer VARIANT=gf64 EBN0=1.25,1.5 FRAMES=20000 FER_RECOVER=1 FER_FLOAT=0`) | 4.39 dB, gap 0.25 dB | 1.37 dB, gap 0.29 dB | |
+| Eb/N0 at FER 1e-2, fixed-point model of this tree with the tables' offsets (2 and 1) / floating point, 20,000 frames a point (`make fer VARIANT=gf32 EBN0=4.25,4.5 FRAMES=20000 FER_FLOAT=0`: 0.0224 and 0.0006; `make fer VARIANT=gf64 EBN0=1.25,1.375,1.5 FRAMES=20000 FER_FLOAT=0`: 0.02745, 0.00145 and 0.00025; floating point from `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000 FER_RECOVER=0` and `make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000`, earlier runs on other frames) | 4.31 / 4.14 dB, gap 0.17 dB | 1.29 / 1.08 dB, gap 0.21 dB | gap of 0.2 dB or less |
+| Release 1.1, Q' of 6 bits for the update, gf32 at offset 2 and gf64 at 0 (`make fer VARIANT=gf64 EBN0=1.0:0.25:1.5 FRAMES=20000`) | 4.32 dB, gap 0.18 dB | 1.43 dB, gap 0.35 dB | |
+| Release 1.1, with no offset on gf32 (`FER_RECOVER=0`) and with an offset of 1 on gf64 (`make fer VARIANT=gf64 EBN0=1.25,1.5 FRAMES=20000 FER_RECOVER=1 FER_FLOAT=0`) | 4.39 dB, gap 0.25 dB | 1.37 dB, gap 0.29 dB | |
+| Failed frames that end with over half of their decisions wrong, model of this tree, 2,000 frames a point (`make fer VARIANT=gf64 EBN0=1.0,1.25,1.5 FRAMES=2000 FER_FLOAT=0 FER_RUNAWAY=1` at offsets 0 and 1, `make fer VARIANT=gf32 EBN0=4.25,4.5 FRAMES=2000 FER_FLOAT=0 FER_RUNAWAY=1` at 0 and 2) | 0 of 185 failed frames (release 1.1 at offset 2: 2 frames with every decision wrong) | 0 of 3,167 (release 1.1 at offset 0: 16 of 1,975 with every decision wrong) | |
 | Fixed point without compression, 20,000 frames (gf32) and 1,000 frames (gf64) a point (`make fer VARIANT=gf32 EBN0=4.0,4.25,4.5 FRAMES=20000 FER_FIXED_CN=exact`, `make fer VARIANT=gf64 EBN0=1.0,1.25,1.5 FRAMES=1000 FER_FIXED_CN=exact`) | 4.15 dB | 1.23 dB | |
 | Floating point with the compression and recovery, same runs with `FER_FLOAT_CN=short` | 4.38 dB | between 1.25 and 1.5 dB | |
 | Average iterations a frame at 4.25 dB, fixed point / floating point (20,000 frames) | 5.2 / 2.5 | | |
