@@ -324,29 +324,29 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
 
 Decoder:
 
-- gf64 misses the error-rate target: with 20,000 frames a point it crosses
-  FER 1e-2 0.35 dB after the floating-point decoder (1.43 against 1.08 dB).
-  Its best figure is 1.37 dB (gap 0.29 dB) with a recovery offset of 1, but
-  at that offset a failing frame can end with every decision wrong (a burst
-  of the demodulator model's self-test does), so the gf64 tables keep 0. On
-  gf64 the fixed-point arithmetic loses about 0.15 dB and the compression
-  about 0.20 dB (1,000 frames a point). gf32 meets the target with its
-  tables' offset of 2 (4.32 against 4.14 dB); its floating-point figure comes
-  from a run on other frames, made before the offset existed. The offsets
-  were chosen from two points a code at 2,000 to 4,000 frames, and offsets
-  above 2 were not run on the smaller codes.
-- A failing frame can end with every decision wrong, at c = 0 as at c = 1,
-  because Q' is clipped at 63 in the variable-node step (design-review row
-  43). On gf64 at c = 0, 8 of 304 failed frames at 1.25 dB and 8 of 11 at
-  1.5 dB ended so, out of 2,000 a point (`make fer VARIANT=gf64
-  EBN0=1.0,1.25,1.5 FRAMES=2000 FER_FLOAT=0 FER_RUNAWAY=1`), as did a frame
-  of `make dmrtlfer` at 1.6 dB, in the RTL and the model alike. The frame is
-  reported unconverged. A probe of the model that kept Q' at 7 bits for the
-  update alone ran away on none of these frames and lowered the FER at
-  1.5 dB from 0.004 to 0.001, so it may also close most of gf64's gap, but
-  the change has not been made in the specification, the model or the RTL,
-  and the gf64 tables' choice of c = 0, whose reason was this runaway, is
-  to be made again with it.
+- gf64 misses the error-rate target by 0.01 dB: with Q' of 7 bits for the
+  update and its tables' offset of 1 it crosses FER 1e-2 at 1.29 dB against
+  1.08 dB for the floating-point decoder, 20,000 frames a point (`make fer
+  VARIANT=gf64 EBN0=1.25,1.375,1.5 FRAMES=20000 FER_FLOAT=0`). This is the
+  third attempt at the figure (0.35 dB at release 1.1, 0.29 dB with an offset
+  of 1 and Q' of 6 bits). The floating-point figure comes from an earlier run
+  on other frames and was not run again. gf32 meets the target (4.31 against
+  4.14 dB). The offsets were chosen from two points a code at 4,000 frames.
+- With Q' of 7 bits for the update no failed frame of the full codes ended
+  with over half of its decisions wrong (table above), but on the test code
+  `dv/tests/cases/gf32/mid2.json` failed frames still end with every decision
+  wrong at offsets 1, 2 and 4 (5 and 7 of 4,000 frames at 3.5 and 3.75 dB at
+  offset 1), though not at its table's offset of 3 (`make fer
+  FER_CODE=dv/tests/cases/gf32/mid2.json EBN0=3.5,3.75 FRAMES=4000
+  FER_RECOVER=1 FER_FLOAT=0 FER_RUNAWAY=1`). At 1.0 dB the fixed-point gf64
+  decoder leaves 152 (offset 0) and 316 (offset 1) failed frames of 2,000
+  with more wrong decisions than the channel gave, where the floating-point
+  decoder leaves none. The cause has not been analysed.
+- The demodulator model's self-test case "Eb/N0 1.4 dB (operating point),
+  second burst: decodes" is a listed known issue: at the gf64 tables' offset
+  of 1 the decoder leaves 1 of the 1,008 decisions wrong, where offset 0
+  decodes the burst. The chain FER at 1.4 dB is several percent, so one
+  burst that fails there is expected.
 - Both builds keep the 1 ns margin after repair, but because the synthesis
   tool trades the slack beyond it for area, `make synth` shows that the
   margin holds and not how much more the logic could give. The APB read of
@@ -358,9 +358,11 @@ Decoder:
 - Before the tool's repair the netlists miss by 2.04 ns (gf32) and 1.64 ns
   (gf64), both on the VN lane's S2. These are logic paths, not pure fan-out
   nets.
-- No test has two frames with different nonzero recovery offsets in the
-  pipeline together; the test `switch` interleaves an offset of 2 with 0 on
-  gf32.
+- The test `offsets` interleaves frames of two slots at different nonzero
+  offsets. On this tree's RTL it was run on gf64 (seeds 1 to 5 and 11); on
+  gf32 only against the model and RTL before Q' of 7 bits for the update
+  (seeds 1 to 5), and in the CI run. Its noisy gf64 frames all run 8
+  iterations, so no frame converges in it.
 - `s_axis_tready` depends on `s_axis_tlast` in the same cycle, because a tlast
   beat must be refused while its frame cannot start. The ingest's own
   sequence counter still takes the input handshake into its carry chain
