@@ -396,12 +396,13 @@ Measured performance).
      - ``make test-chain``, test ``op``: no marker at a wrong repetition in
        3 bursts, and none in 24 more bursts of two longer runs
        (``TESTS=op:+SMALL_BURSTS=12+FULL_BURSTS=0``, seeds 5 and 7), with
-       the RTL equal to the model. ``make dmfer EBN0=1.4 FRAMES=20000
-       DMFER_SEED=33 DMFER_ARGS="--acquire 1"``: 22 markers at a wrong
-       repetition in 20,000 bursts (8 at 1.6 dB with random offsets, 22 at
-       the worst offsets). The 150-degree case is gone, but the row's
-       criterion of none is not met: a single repetition's sign flipped by
-       noise remains (a listed known issue).
+       the RTL equal to the model. With the marker test of one repetition
+       at a time, ``make dmfer EBN0=1.4 FRAMES=20000 DMFER_SEED=33
+       DMFER_ARGS="--acquire 1"`` gave 22 markers at a wrong repetition in
+       20,000 bursts (8 at 1.6 dB with random offsets, 22 at the worst
+       offsets). With the look-ahead test of row 47 the same runs give 4, 0
+       and 6. The 150-degree case is gone, but the row's criterion of none
+       is not met (a listed known issue).
    * - DM2
      - After a false detection on noise each repetition is negative with
        probability 1/2, so a marker comes before the timeout in 99.5 % of
@@ -715,3 +716,88 @@ after it.
        and the check runs in two steps: the synthesized netlist against the
        RTL, then the routed netlist against the synthesized one.
      - ``make pnr``: both steps proved, 6,582 and 62,652 compare points.
+
+Held energy, look-ahead marker test and Q' of 7 bits
+----------------------------------------------------
+
+Three changes followed release 1.1: the detector's threshold test on the
+energy held from four blocks back, the marker test with a look-ahead of one
+repetition, and Q' of 7 bits for the decoder's update. Each was reviewed
+against its chapters, the RTL and the model, with planted faults on copies
+and probes of the model that are not kept, and the rows below are what that
+found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 45
+     - After a strong burst the detector's repetition sum keeps the burst's
+       last products one repetition longer than the energy does, so the
+       ratio crossed the threshold at a random phase 406 to 995 samples
+       after the burst. A weaker burst starting then was taken 58 and 6
+       samples off its peak (seeds 11 and 15 of ``strong_step``), with
+       A / sigma of 0.16 and 0.13, failed the signal test and was lost.
+     - Serious
+     - The threshold test takes H = max(E_n, E_m), the energy of the same
+       parity at the start of the block of 128 samples four blocks back.
+       ``late_detect`` lost its late detection with it and now provokes
+       the false detection with a lowered THRESH.
+     - ``make test-demod-sweep``, tests ``strong_step`` and ``late_detect``
+       (240 weak bursts 0 to 2,000 samples after one 12 dB stronger, all
+       received), seeds 1 to 20. ``make test-demod``, detector unit
+       testbench: H compared on every sample, 211 tests decided by it.
+   * - 46
+     - A burst at 1.6 dB that starts right after one 10 dB stronger is
+       first detected 10 to 14 repetitions into its preamble and missed in
+       about 4e-3 of trials (8 of 2,000 in a probe of the model at K_det =
+       8, gap 0; 18 of 1,000 at K_det = 4), against the target of 1e-3.
+       With the energy alone 674 of 1,000 were missed. The ``dmfer`` runs
+       restart the model before every burst, so they measure bursts after
+       noise only.
+     - Serious
+     - Not fixed. A ``dmfer`` mode with a stronger burst before each burst
+       and a top-level test at the operating point are needed. Listed as a
+       known issue.
+     - None.
+   * - 47
+     - A marker was found at a wrong repetition in 8 to 22 of 20,000 bursts
+       (row DM1), because one repetition at a time cannot tell the last
+       preamble repetition from the first marker repetition.
+     - Serious
+     - The correlator tests each MARKER repetition r with the likelihood
+       rule over v_(r-2), v_(r-1) and v_r of the demodulator algorithm
+       chapter (section Marker test), and r is
+       payload symbol 0. Every beat keeps its latency. Still 0 to 6 wrong
+       markers in 20,000, so row DM1 stays unmet.
+     - ``make dmfer EBN0=x FRAMES=20000 DMFER_SEED=s DMFER_ARGS="--acquire
+       1"``, seeds 31, 32 (worst offsets), 33 and 1: 0, 6, 4, 3 and 4 wrong
+       markers, no marker timeout. ``make test-demod``, correlator unit
+       testbench against the model's marker test.
+   * - 48
+     - A copy that drops the second inequality of the marker test passed
+       the correlator's unit testbench (killed by ``extremes`` at the top
+       level), and a copy that drops the extra repetition after a burst of
+       one symbol passed ``make test-demod-top`` (killed by the control
+       unit's testbench). No top-level or chain test runs BURST_SYMS = 1 or
+       2.
+     - Minor
+     - Not fixed. A boundary sweep of each inequality in the correlator's
+       testbench, model self-test cases in which one inequality decides
+       alone, and a top-level test of one- and two-symbol bursts are
+       needed. Listed as a known issue.
+     - ``make test-demod`` catches both copies, each through one testbench.
+   * - 49
+     - The look-ahead rule takes payload symbol 0 despread by p as zero on
+       average, but its correlation with p ranges from -24/64 to +16/64 of
+       A, so the wrong-marker rate depends on the symbol: 1.2e-3 at symbol
+       36 against 2.7e-4 at symbol 0 in an idealised probe.
+     - Minor
+     - Not fixed. Stated in the chapter's limits and listed.
+     - None. No ``dmfer`` run fixes symbol 0.
+
