@@ -814,8 +814,8 @@ accepted beats. The interface chapter counts a beat from the start of its
 write, which differs only for a beat waiting behind a stand-in write, for at
 most BEAT_WORDS cycles, and no later symbol reaches c16 in that time. The control harness drives APB by its
 protocol, chip strobes only outside IDLE and SEARCH with the chips in turn
-from 0 at the detection, and one marker sign for each MARKER symbol before the
-next symbol's last chip. The signal test result may come at any time.
+from 0 at the detection, and one marker test result for each symbol handed
+over with the test, before the next symbol's last chip. The signal test result may come at any time.
 
 .. list-table::
    :header-rows: 1
@@ -890,9 +890,10 @@ Mutants
 ``make mutants`` plants the faults of ``dv/mutants/table.rst`` in one copy of
 the design, behind a run-time selector, and runs each against its test. The
 decoder's thirty rows run on the check-node unit testbench and the top-level
-testbench of each variant. The demodulator's thirty rows, m39 to m68, run on
-the unit testbench of their own unit, which compares the unit with the C
-model. No row was drawn from the correlator, so its testbench is not built.
+testbench of each variant. The demodulator's thirty-one rows, m40 to m70, run
+on the unit testbench of their own unit, which compares the unit with the C
+model. Row m39 went with the control unit's marker test when the test moved
+to the correlator, and rows m69 and m70 were drawn from the correlator.
 The table gives each row's result, the two decoder rows proved
 equivalent with eqy, and the waived rows with their reasons, two of each
 block.
@@ -1146,7 +1147,8 @@ seed.
    * - ``status_load``
      - Eleven bursts of 4 symbols at levels 1/4 and 1/16 in turn. The first
        gives the cycle in which STATUS changes to PAYLOAD, counted from the
-       accept of the sample that completes the marker. In each later burst
+       accept of the sample that completes payload symbol 0, whose marker
+       test finds the marker. In each later burst
        one of FREQ_EST, AMPLITUDE, NOISE_SUM, GAIN and STATUS is read twice
        back to back, in that cycle and 2 cycles later, or 1 cycle before and
        1 after it. A read in or before that cycle must return the value of
@@ -1221,8 +1223,9 @@ Results
        state changed. ``noise``: no detection on noise at the default
        threshold, 14 false detections at THRESH = 300, no beat from them,
        and the burst after them received. ``status_load``: STATUS changes
-       to PAYLOAD, and the four burst status registers are loaded, 23 cycles
-       after the accept of the sample that completes the marker.
+       to PAYLOAD, and the four burst status registers are loaded, 16 cycles
+       after the accept of the sample that completes payload symbol 0
+       (measured with SEED = 7 on the look-ahead marker test).
        ``counter_load``: STATUS returns to SEARCH 10 cycles after the accept
        of the sample that ends a burst or a false detection.
        ``long_bursts``: 2,071 repetitions and symbols and 2,016 beats
