@@ -85,7 +85,8 @@ Decoder `fk_nbldpc`:
   stream and the gf32 input.
 - Bound checkers with concurrent assertions on every unit but the CN store
   and on the ports, and formal proofs of the hazard scoreboard, of frame order
-  through the input buffer and the output, and of the output side's latency.
+  through the input buffer and the output, of a symbol's path from the input
+  stream to its first-touch read, and of the output side's latency.
 
 Burst demodulator `fk_demod`:
 
@@ -124,8 +125,8 @@ sees the blocks through `sw/fk_nbldpc_regs.h` and `sw/fk_demod_regs.h`.
 | `make lint` | Verilator `-Wall` and slang on both decoder builds, with and without the bound checkers, and on the demodulator and its units with theirs, and a compile of the decoder's register header for each build |
 | `make elab` | The synthesis tool's design lint on both decoder builds and the demodulator |
 | `make coverage` | Line, branch and cover-point figures from the data of the `make test` runs of both decoder builds and of the demodulator's top-level tests and seed sweep |
-| `make formal` | SymbiYosys proofs of the decoder's scoreboard, input frame order and output order and latency, and of the demodulator's output buffer and burst control, at a small size |
-| `make mutants` | The deliberate faults of `dv/mutants/table.rst`, thirty of the decoder and thirty of the demodulator, each against its test |
+| `make formal` | SymbiYosys proofs of the decoder's scoreboard, input frame order and input data path (both builds), output order and latency, and of the demodulator's output buffer and burst control, at small sizes |
+| `make mutants` | The deliberate faults of `dv/mutants/table.rst`, thirty of the decoder and thirty-one of the demodulator, each against its test |
 | `make sim-event VARIANT=gf32` | The top-level tests `smoke`, `stall` and `errframes` with every bound checker in the event-driven simulator |
 | `make sim-event-dm` | The demodulator's output and control unit testbenches with their bound checkers in the event-driven simulator |
 | `make synth` | Synthesis and timing of both decoder builds and of the demodulator at 96 MHz, slow corner |
@@ -209,47 +210,47 @@ decisions satisfy every check.
 
 | Figure (`make synth`, slow corner, 96 MHz) | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.008 ns | +1.007 ns | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.04 ns (VN lane S2, `first_s2` to `total_min_s3`) | -1.64 ns (the same path) | |
-| Critical path after repair | first-touch read of the input slots (`read_slot_s1` to `ingest_vn_llr_s2`) | VN lane S2 (`first_s2` to `zref_s3`) | |
-| Cells (registers), area | 2.12 M (363 k), 34.6 mm² | 3.03 M (560 k), 61.0 mm² | |
-| Run time, peak memory | 7 minutes on 2 threads, 5.4 GB | 7 minutes on 3 threads, 8.5 GB | |
+| Worst setup slack after repair, layout estimate, against the clock | +0.980 ns (release 1.1: +1.008 ns) | +0.990 ns (release 1.1: +1.007 ns) | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.20 ns (VN lane S2, `first_s2` to `total_min_s3`) | -1.55 ns (VN lane S2, `first_s2` to `zref_s3`) | |
+| Critical path after repair | CN store read to the VN lane's S1 recovery (`u_macro/B_DOUT` to `c2v_rest_s2`) | the same path | |
+| Cells (registers), area | 2.17 M (367 k), 35.2 mm² | 3.08 M (565 k), 61.5 mm² | |
+| Run time, peak memory | 8 minutes on 8 threads, 6.5 GB, on a loaded machine | 14 minutes on 8 threads, 9.5 GB, on a loaded machine | |
 
-These synthesis runs were made on the RTL of this release's tree, with the
-recovery offset per code slot, the sequencer's reduction of a shift modulo Z,
-the shared event counter module and the reset synchronizer's level
-qualification. The synthesis constraints hold 1 ns of the period back as setup
-uncertainty, so that a path that meets there keeps that much for layout. The
-tool spends any slack beyond that margin on area, so both builds end a few
-hundredths of a nanosecond above it. The next paths after repair are as
-close: the VN lane's S2 on both builds (+0.05 ns on gf32), and on gf64 the
-APB read of the code slot tables (+0.32 ns). The recovery offset's add and
-compare in S1 and S8 are not among the ten latest paths of either build.
+These synthesis runs were made on the decoder RTL of this tree, with Q' of 7
+bits for the update. The synthesis constraints hold 1 ns of the period back
+as setup uncertainty, so that a path that meets there keeps that much for
+layout. The tool spends any slack beyond that margin on area. On this RTL
+both builds end 0.02 ns (gf32) and 0.01 ns (gf64) short of the margin, on
+the CN store's read into the VN lane's S1 recovery, which the change did not
+touch, and on gf32 also on the first-touch read of the input slots (-0.011
+ns). The change adds about 4 k (gf32) and 5 k (gf64) registers. On gf64 the
+APB read of the code slot tables is next, at +0.21 ns.
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
-without fill and decap cells. The decoder's four layouts and both gate-level
-runs below were made on the decoder RTL of this tree, with the recovery offset
-per code slot and the reset synchronizer's level qualification. The input
-buffer, which had routed at 30 % utilization on the release 1.0 RTL,
-overflowed in global routing there on this RTL, and was laid out again at
-25 %, the figure that `syn/config.mk` now gives it. The runs shared the
-machine with other jobs, so their run times are upper figures.
+without fill and decap cells. The gf32 top, the gf64 VN lane and both
+gate-level runs below were made on the decoder RTL of this tree. The gf64
+input buffer and CN unit, whose RTL Q' of 7 bits did not change, come from
+the `make pnr` run on release 1.1. The input buffer, which had routed at 30 %
+utilization on the release 1.0 RTL, overflowed in global routing on the
+release 1.1 RTL, and was laid out again at 25 %, the figure that
+`syn/config.mk` now gives it. The runs shared the machine with other jobs,
+so their run times are upper figures.
 
 | Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | gf64 VN lane `fk_vn_lane` | gf64 CN unit `fk_cn_unit`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- | --- | --- |
-| Cells (registers), SRAM macros | 344 k (51 k), 4 x 2P 256x32 | 49 k (2.8 k), 48 x 1P 64x64 | 29 k (1.7 k), none | 64 k (3.5 k), none | |
-| Cell area, of which macros; die | 5.57 mm², 0.39 mm²; 3.11 x 3.11 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.33 mm²; 0.78 x 0.78 mm | 0.76 mm²; 1.19 x 1.19 mm | |
+| Cells (registers), SRAM macros | 342 k (52 k), 4 x 2P 256x32 | 49 k (2.8 k), 48 x 1P 64x64 | 30 k (1.75 k), none | 64 k (3.5 k), none | |
+| Cell area, of which macros; die | 5.50 mm², 0.39 mm²; 3.13 x 3.13 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.34 mm²; 0.79 x 0.79 mm | 0.76 mm²; 1.19 x 1.19 mm | |
 | Unrouted nets, router violations | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.71 / +3.37 ns | +0.77 / +2.74 ns | +1.58 / +4.98 ns | +2.20 / +3.44 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.24 / +0.12 ns | +0.29 / +0.13 ns | +0.38 / +0.16 ns | +0.32 / +0.16 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +2.95 / +0.92, +7.36 / +0.38 ns | +1.58 / +1.23, +5.00 / +0.70 ns | +7.41 / +0.34, +7.36 / +0.42 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
-| Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, 4 macros at their pins | proved, 15,160 compare points, 48 macros at their pins | proved, 774 compare points | proved, 234 compare points | proved |
-| Flow run time, largest step's memory | 23 minutes, 3.0 GB | 14 minutes, 1.6 GB | 3 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
+| Worst setup slack, slow / fast | +1.79 / +3.45 ns | +0.77 / +2.74 ns | +1.76 / +5.07 ns | +2.20 / +3.44 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.27 / +0.13 ns | +0.29 / +0.13 ns | +0.35 / +0.17 ns | +0.32 / +0.16 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +4.90 / +0.98, +8.15 / +0.39 ns | +1.58 / +1.23, +5.00 / +0.70 ns | +7.38 / +0.38, +7.35 / +0.43 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
+| Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, 4 macros at their pins | proved, 15,160 compare points, 48 macros at their pins | proved, 838 compare points | proved, 234 compare points | proved |
+| Flow run time, largest step's memory | 38 minutes, 3.0 GB | 14 minutes, 1.6 GB | 4 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
 
-| Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.12 M cells) | gf64, full netlist (3.03 M cells) | Target |
+| Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.17 M cells) | gf64, full netlist (3.08 M cells) | Target |
 | --- | --- | --- | --- |
-| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles, 52 s with a 37 s compile, 4.3 GB | passed, 7,256 cycles, 77 s with a 52 s compile, 6.2 GB | one top-level test |
+| Test `smoke` on the synthesized netlist, started from X | GF32GLS | passed, 7,256 cycles, 224 s with a 61 s compile on a loaded machine, 6.3 GB | one top-level test |
 | Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | 5 edges in reset and 4 after release, all known | all known |
 
 | Figure | gf32 | gf64 | Target |
@@ -278,19 +279,20 @@ minutes, and `make formal` passed on the final tree.
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat | 36 passed, 0 failed | |
-| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 13 peaks, timing 9,426 strobes, carrier 9,664 chips, correlator 2,296 checks, decision 72,643 checks, output 1,448 checks, back end together 1,735 checks, control 812 checks | |
+| Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat | 38 passed, 0 failed, 1 listed known issue (the second operating-point burst, which the decoder loses at its offset of 1) | |
+| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 12 peaks (211 threshold tests decided by the held energy), timing 9,426 strobes, carrier 9,664 chips, correlator 2,412 checks (6 markers found in 14 tests), decision 71,803 checks, output 1,448 checks, back end together 1,680 checks, control 981 checks | |
 | Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 21 of 21 passed | |
-| The same on seeds 1 to 20 (`make test-demod-sweep`) | 418 of 420 passed, 0 failed, 2 listed known issues (`strong_step` on seeds 11 and 15); 190,516 symbols, 3,069 detections and 122,587 beats compared | |
-| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 121,907 such beats, none early | 57 cycles, the specification's |
+| The same on seeds 1 to 20 (`make test-demod-sweep`) | 420 of 420 passed, 0 failed; 206,418 symbols, 3,386 detections (1,144 false) and 128,695 beats compared | |
+| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 128,015 such beats, none early | 57 cycles, the specification's |
 | Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,284 cycles | |
-| Chain on the model, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 49 to 52 at 1.5 dB, 41 to 44 at 1.6 dB, 45 to 48 at 1.7 dB) | FER 4.38e-2, 9.75e-3 and 3.25e-3; FER 1e-2 at 1.60 dB against 1.43 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`), a loss of 0.17 dB; 6, 3 and 3 bursts missed | loss of 1.0 dB or less at 20,000 bursts a point |
-| Chain in RTL on noisy bursts at random offsets, six bursts a point (`make dmrtlfer`, SEED = 11) | 1.4 / 1.6 / 1.8 dB: 0 missed, 1 / 1 / 0 frame errors, 0 mismatches against either model, 7.00 / 4.67 / 3.50 iterations a frame, worst latency 2,151 / 2,151 / 1,214 cycles | |
-| Missed bursts at 1.6 dB, 20,000 bursts (`make dmfer EBN0=1.6 FRAMES=20000 DMFER_SEED=31 DMFER_ARGS="--acquire 1"`, and seed 32 with `--corners 1`) | 2.5e-4 at random offsets, 5.5e-4 at the worst offsets | at most 1e-3 |
-| Marker at a wrong repetition, 20,000 bursts, the same runs and 1.4 dB with seed 33 | 8, 22 and 22 bursts | none (design-review row DM1) |
-| False detections, noise alone at the default threshold (`make dmfer DMFER_SEED=2 DMFER_ARGS="--noise 200000000"`) | 1 in 6e8 samples, no beat | at most 1 in 1e7 |
+| Chain on the model of release 1.1, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 49 to 52 at 1.5 dB, 41 to 44 at 1.6 dB, 45 to 48 at 1.7 dB) | FER 4.38e-2, 9.75e-3 and 3.25e-3; FER 1e-2 at 1.60 dB against 1.43 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`), a loss of 0.17 dB; 6, 3 and 3 bursts missed | loss of 1.0 dB or less at 20,000 bursts a point |
+| Chain on the model of this tree, 2,000 bursts a point (`make dmfer EBN0=x FRAMES=2000 DMFER_SEED=61`, x = 1.4, 1.5 and 1.6) | FER 7.65e-2, 1.30e-2 and 4.0e-3; FER 1e-2 at 1.52 dB against 1.29 dB for the decoder on ideal metrics, a loss of 0.23 dB; 2 bursts missed a point | loss of 1.0 dB or less at 20,000 bursts a point (not run at that count on this tree) |
+| Chain in RTL on noisy bursts at random offsets, six bursts a point (`make dmrtlfer`, SEED = 11, release 1.1) | 1.4 / 1.6 / 1.8 dB: 0 missed, 1 / 1 / 0 frame errors, 0 mismatches against either model, 7.00 / 4.67 / 3.50 iterations a frame, worst latency 2,151 / 2,151 / 1,214 cycles | |
+| Missed bursts at 1.6 dB, 20,000 bursts (`make dmfer EBN0=1.6 FRAMES=20000 DMFER_SEED=31 DMFER_ARGS="--acquire 1"`, and seed 32 with `--corners 1`) | 1e-4 at random offsets, 5.5e-4 at the worst offsets, none by the marker timeout | at most 1e-3 |
+| Marker at a wrong repetition, 20,000 bursts, the same runs, 1.4 dB with seed 33, and 1.4 and 1.6 dB with seed 1 | 0, 6, 4, 3 and 4 bursts (release 1.1: 8, 22, 22, 19 and 14) | none (design-review row DM1) |
+| False detections, noise alone at the default threshold (`make dmfer DMFER_SEED=2 DMFER_ARGS="--noise 200000000"`, with the held energy) | none in 6e8 samples (release 1.1: 1, no beat) | at most 1 in 1e7 |
 | Formal proofs of the output buffer and the burst control (`make formal`) | complete proofs by k-induction at one small size | |
-| Mutants (`make mutants`, rows m39 to m68) | 28 of 30 killed by their unit testbenches, 2 waived | at most 2 waived |
+| Mutants (`make mutants`, rows m40 to m70) | MUTDM | at most 2 waived |
 
 | Figure (`make synth`, slow corner, 96 MHz) | fk_demod | Target |
 | --- | --- | --- |
@@ -399,10 +401,14 @@ Decoder:
   equivalent on the scaler alone.
 - SEQ wrapping at 2^16 and the counters at 2^32 have no top-level test (the
   verification plan gives the reasons).
-- The formal proofs run at one small size (GF(8), Z = 5, four lanes). The
-  ingest proof checks the stored symbol against the store's write port, not
-  against `s_axis_tdata`, no proof covers the gf64 metric store, and the
-  latency proof covers the output side only.
+- The formal proofs run at small sizes (GF(8), Z = 5, four lanes, and for
+  the gf64 input buffer GF(64), Z = 3, up to three lanes). The input
+  buffer's proofs follow a symbol from `s_axis_tdata` to the first-touch read
+  on both builds, but on gf64 the row formed in W2 is cut free, so the metric
+  store's arithmetic (maximum, subtraction, multiply by h) has no proof: its
+  induction did not finish within minutes with either solver. The latency
+  proof covers the output side only, and neither input proof covers a reset
+  after the first cycle.
 - The synthesis tool warns of a multiplexer in front of a register it takes
   for the first stage of a synchronizer, on both builds (the warning is named
   in `tools/README.rst`). The warning comes from the port gate `ports_open`
@@ -421,13 +427,15 @@ Decoder:
 
 Burst demodulator:
 
-- A marker is found at the wrong repetition in 4e-4 to 1.1e-3 of bursts at
-  1.4 and 1.6 dB (`make dmfer ... DMFER_ARGS="--acquire 1"`, 20,000 bursts),
-  where design-review row DM1 asks for none. At these points one
-  repetition's Re c(0) takes the wrong sign now and then, and with one
-  repetition seen at a time the last preamble repetition and the first
-  marker repetition cannot be told apart. Removing it takes a look-ahead of
-  one repetition or a longer marker, which has not been built.
+- A marker is still found at a wrong repetition in 0 to 3e-4 of bursts at
+  1.4 and 1.6 dB (0 to 6 in 20,000, `make dmfer ... DMFER_ARGS="--acquire
+  1"`), where design-review row DM1 asks for none. The marker test looks one
+  repetition ahead. Most of the rest are one repetition off, where the first
+  marker repetition comes out near zero. The rule takes payload symbol 0,
+  despread by p, as zero on average, but its correlation with p depends on
+  the symbol, so the rate is highest for symbol 36 (about 1.2e-3 in an
+  idealised probe, row 49). A longer marker or more look-ahead would be
+  needed.
 - At K_a = 8 the signal test cannot hold both of its 1e-6 bounds: noise
   passes with 1.8e-7 (computed) but bursts at 1.4 dB fail with about 1.4e-4
   (2e-4 measured), because A / sigma spreads too widely over 8 repetitions.
@@ -436,21 +444,34 @@ Burst demodulator:
 - The missed-burst and marker counts at the worst offsets come from 20,000
   bursts in the acquisition-only mode, which stops each burst at its first
   payload beat.
-- A +10 dB burst 300 samples after one 12 dB stronger can be detected one to
-  2.4 repetitions into its preamble, fail the signal test and be lost, in the
-  model as in the RTL (test `strong_step`, seeds 11 and 15 of the sweep, a
-  listed known issue). The cause has not been analysed.
-- After a strong burst followed by noise the detector fires again 406 to 995
-  samples later, and the block is then busy for about 2,200 samples until the
-  signal test rejects it. A burst starting 100 samples after that detection
-  takes its marker 1 to 14 repetitions late (19 of 20 seeds) or is lost (1),
-  and from 400 samples on it is received (test `late_detect`). A burst of 4
-  symbols is followed by a false detection 124 or 125 samples after its end,
-  and a second burst 50 to 150 samples later takes its marker late (38 of 40
-  runs) or is lost (2); at 300 samples it is received (test `short_gap`).
-  The model does the same in every case, so these are the algorithm's, and
-  they break design-review row DM1 (rows 39 and 40). A marker test that looks
-  one repetition ahead, or runs through ESTIMATE, has not been built.
+- A burst that begins within 1,500 samples of the end of one 12 dB stronger
+  is first detected 4 to 7 repetitions into its preamble rather than 2,
+  because the threshold test's held energy still holds the stronger burst's
+  (test `late_detect`, 240 bursts at 0 to 2,000 samples, all received). A
+  burst at the operating point right after one 10 dB stronger was missed in
+  about 4e-3 of trials in a probe of the model (8 of 2,000 at K_det = 8, gap
+  0; with the energy alone 674 of 1,000), against the target of 1e-3. No make
+  target measures it: the `dmfer` runs restart the model before each burst
+  (design-review row 46).
+- A false detection keeps the block busy for about 2,200 samples until the
+  signal test rejects it. A burst whose preamble starts 100 samples after
+  such a detection (made on noise at THRESH = 700 in test `late_detect`) is
+  first detected 17 repetitions into its preamble and takes its marker one
+  repetition late on 7 of 20 seeds; from 400 samples on it is received. A
+  burst of 4 symbols is followed by a false detection 124 or 125 samples
+  after its end, and a second burst 50 samples later takes its marker one
+  repetition late on all 20 seeds; from 150 samples on it is received (test
+  `short_gap`). The model does the same in every case, so these are the
+  algorithm's, and they break design-review row DM1 (rows 39 and 40).
+- No top-level or chain test runs BURST_SYMS = 1 or 2, and a copy of the
+  design without the extra repetition after a one-symbol burst passed the
+  top-level tests (the control unit's testbench catches it). A copy without
+  the marker test's second inequality passed the correlator's unit testbench
+  (the top-level test `extremes` catches it). Design-review row 48.
+- The chain figures at 20,000 bursts a point and `make dmrtlfer` come from
+  release 1.1, with the marker test of one repetition at a time, the
+  threshold test on the energy alone and the decoder's Q' of 6 bits for the
+  update. On this tree the chain was run at 2,000 bursts a point only.
 - At K_det = 1 and the default THRESH the detector can fire inside the first
   preamble repetition, the signal test fails, and the false detection lasts
   past most of the preamble, so the burst is lost (test `extremes`, 10 of 20
@@ -489,8 +510,8 @@ Burst demodulator:
 - The formal proofs run at one small size (16 rows, four buffer slots, four
   chips a symbol, bursts of up to six symbols), with the symbol information
   and chip strobes from their harnesses. They prove no liveness of the
-  output and no reset after the first cycle. `make formal` takes about
-  5.5 minutes on one core.
+  output and no reset after the first cycle. `make formal` took 7.5 minutes
+  on one core with the input buffer's data proofs.
 - Mutant rows m49 and m62 are waived: each changes a reset value that, by
   reading the code, no port shows. No equivalence proof was tried.
 - The demodulator departs from the plan in three places, which its chapters
