@@ -163,6 +163,19 @@ same configuration and constraints.
 
 ## Measured results
 
+Release 1.1 is the tag `v1.1`. Two runs were made on its commit, on a clean
+clone: `.ci/run` with an empty HOME passed all fourteen steps in 58 minutes,
+and `make pnr` as one command passed in 137 minutes (every layout met at both
+corners with every net routed and no router violation, every routed netlist
+proved equal to its RTL, and the gate-level tests of both decoder builds and
+of the demodulator passed), both on a machine loaded by other runs. Its
+figures were those of the tables below that are marked as of release 1.1 or
+that this tree did not change. Since the tag, the decoder keeps Q' at 7 bits
+for the a posteriori update and takes new recovery offsets, and the
+demodulator's threshold test uses a held energy and its marker test looks
+one repetition ahead. Each table says which figures were measured again on
+this tree.
+
 ### Decoder
 
 Latency runs from the cycle the last input beat is accepted to the cycle the
