@@ -801,3 +801,38 @@ found.
      - Not fixed. Stated in the chapter's limits and listed.
      - None. No ``dmfer`` run fixes symbol 0.
 
+   * - 50
+     - With Q' of 7 bits for the update, rows 16, 21 and 24 no longer hold:
+       a write-back reaches 127 + 54 before the clamp, which now acts, and
+       the sum takes 8 bits. Every gf32 test but ``lastlayer`` reaches the
+       S8 clamp, and every gf32 test writes back a Q' above 63 (a counter in
+       a copy of the design).
+     - Minor
+     - The chapter gives Q' of at most 127 and R of at most 47 + c, the S8
+       sum is clamped, and the update's checker states Q' <= L_new <=
+       min(127, Q' + 47 + c) with the reference entry zero.
+     - ``make test``, both builds: every write-back compared with the model.
+       Copies with the S8 sum taken modulo 128, and with the clip toward the
+       check node decided before the permutation, failed 29 and 30 of 30
+       gf32 tests and ``smoke`` on gf64.
+   * - 51
+     - A copy of the design whose update path clips Q' at 63 again breaks no
+       bound checker, because both units' relations still hold with a
+       consistently clipped Q'. Only the comparison with the model kills it
+       (every gf32 test, and ``runaway`` ends with every decision wrong).
+     - Minor
+     - Not changed. A cover point of a Q' above 63 at S8 and of the S8
+       clamp would show that the path is exercised in runs without the
+       model.
+     - ``make test``, test ``runaway`` and every write-back compared with
+       the model.
+   * - 52
+     - ``make synth`` on the RTL with Q' of 7 bits ends 0.02 ns (gf32) and
+       0.01 ns (gf64) short of the 1 ns margin for layout, on the CN
+       store's read into the VN lane's S1 recovery, which the change did not
+       touch. Release 1.1 kept the margin by 0.008 and 0.007 ns.
+     - Minor
+     - Not changed. The layouts of the gf32 top and the gf64 VN lane on this
+       RTL meet with +1.79 and +1.76 ns at the slow corner. Listed as a
+       known issue.
+     - ``make synth``, ``make pnr`` (gf32 top and gf64 VN lane).
