@@ -724,8 +724,8 @@ Three changes followed release 1.1: the detector's threshold test on the
 energy held from four blocks back, the marker test with a look-ahead of one
 repetition, and Q' of 7 bits for the decoder's update. Each was reviewed
 against its chapters, the RTL and the model, with planted faults on copies
-and probes of the model that are not kept, and the rows below are what that
-found.
+and probes of the model that are not kept. The rows below are what that
+found, with the last row from the synthesis runs on the changed RTL.
 
 .. list-table::
    :header-rows: 1

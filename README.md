@@ -362,15 +362,18 @@ Decoder:
   of 1 the decoder leaves 1 of the 1,008 decisions wrong, where offset 0
   decodes the burst. The chain FER at 1.4 dB is several percent, so one
   burst that fails there is expected.
-- Both builds keep the 1 ns margin after repair, but because the synthesis
-  tool trades the slack beyond it for area, `make synth` shows that the
-  margin holds and not how much more the logic could give. The APB read of
-  the code slot tables (`paddr` to `table_rdata_q`, a port path) is the
-  closest path outside the decoding pipeline, and it moves with changes that
-  do not touch it: with the margin held back, gf64 kept +0.18 ns on it, then
-  -0.28 ns in a run of an intermediate state of the VN lane rebuild, and
-  +0.08 ns on the rebuilt RTL, and +0.32 ns on this release's tree.
-- Before the tool's repair the netlists miss by 2.04 ns (gf32) and 1.64 ns
+- With Q' of 7 bits for the update, `make synth` ends 0.02 ns (gf32) and
+  0.01 ns (gf64) short of the 1 ns margin held back for layout (0.980 and
+  0.990 ns against the clock), on the CN store's read into the VN lane's S1
+  recovery, which the change did not touch (design-review row 52). This is
+  one synthesis run on this RTL. The layouts of the gf32 top and the gf64 VN
+  lane on it meet with +1.79 and +1.76 ns. Because the synthesis tool trades
+  the slack beyond the margin for area, `make synth` does not show how much
+  more the logic could give. The APB read of the code slot tables
+  (`paddr` to `table_rdata_q`, a port path) moves with changes that do not
+  touch it: on gf64 +0.18, -0.28 (an intermediate state), +0.08, +0.32 and
+  now +0.21 ns with the margin held back.
+- Before the tool's repair the netlists miss by 2.20 ns (gf32) and 1.55 ns
   (gf64), both on the VN lane's S2. These are logic paths, not pure fan-out
   nets.
 - The test `offsets` interleaves frames of two slots at different nonzero
