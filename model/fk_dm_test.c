@@ -96,6 +96,16 @@ static int64_t wave_length(const fk_dm_wave_t *w, int tail) {
   return (int64_t)ceil(fk_dm_wave_chip_time(w, (w->reps + 2 + w->symbols) * FK_DM_CHIPS)) + tail;
 }
 
+/* a wave with 600 samples of noise after it, through a new model */
+static void run_wave(const fk_dm_config_t *cfg, const fk_dm_wave_t *w, result_t *r) {
+  int64_t count = wave_length(w, 600);
+  int16_t *in_i = malloc(sizeof(int16_t) * count), *in_q = malloc(sizeof(int16_t) * count);
+  fk_dm_wave_samples(w, count, in_i, in_q);
+  run_stream(cfg, in_i, in_q, count, r);
+  free(in_i);
+  free(in_q);
+}
+
 static void test_constants(void) {
   int worst = 0;
   for (int shift = 1; shift < FK_DM_CHIPS; shift++) {
@@ -182,12 +192,7 @@ static void test_constants(void) {
 }
 
 static int burst_exact(const fk_dm_wave_t *w, const fk_dm_config_t *cfg, char *detail, size_t size) {
-  int64_t count = wave_length(w, 600);
-  int16_t *in_i = malloc(sizeof(int16_t) * count), *in_q = malloc(sizeof(int16_t) * count);
-  fk_dm_wave_samples(w, count, in_i, in_q);
-  run_stream(cfg, in_i, in_q, count, &result);
-  free(in_i);
-  free(in_q);
+  run_wave(cfg, w, &result);
   int wrong = 0;
   for (int j = 0; j < result.beats && j < w->symbols; j++) {
     wrong += result.winner[j] != w->data[j] || result.symbol[j] != j ||
@@ -321,14 +326,11 @@ static void test_after_false(void) {
   w.start = 20000.4;
   w.freq = 0.001;
   w.seed = 77;
-  int64_t count = wave_length(&w, 600);
-  int16_t *in_i = malloc(sizeof(int16_t) * count), *in_q = malloc(sizeof(int16_t) * count);
-  fk_dm_wave_samples(&w, count, in_i, in_q);
   fk_dm_config_t cfg;
   fk_dm_default_config(&cfg);
   cfg.burst_syms = 100;
   cfg.thresh = FK_DM_THRESH_DEFAULT / 3;
-  run_stream(&cfg, in_i, in_q, count, &result);
+  run_wave(&cfg, &w, &result);
   int wrong = 0;
   for (int j = 0; j < result.beats && j < 100; j++) wrong += result.winner[j] != data[j];
   char detail[160];
@@ -336,8 +338,6 @@ static void test_after_false(void) {
            result.counters.false_detects, result.beats, wrong);
   check(result.counters.false_detects > 0 && result.beats == 100 && wrong == 0,
         "burst at Ec/N0 0 dB after false detections at a third of the threshold", detail);
-  free(in_i);
-  free(in_q);
 }
 
 static void test_marker_rule(void) {
@@ -384,13 +384,10 @@ static void test_one_symbol(void) {
   w.ppm = 45.0;
   w.phase = 0.4;
   w.seed = 900;
-  int64_t count = wave_length(&w, 600);
-  int16_t *in_i = malloc(sizeof(int16_t) * count), *in_q = malloc(sizeof(int16_t) * count);
-  fk_dm_wave_samples(&w, count, in_i, in_q);
   fk_dm_config_t cfg;
   fk_dm_default_config(&cfg);
   cfg.burst_syms = 1;
-  run_stream(&cfg, in_i, in_q, count, &result);
+  run_wave(&cfg, &w, &result);
   /* the strobe of a chip comes with filtered sample n_k + 3, input sample n_k + 10 */
   double last_chip = fk_dm_wave_chip_time(&w, (w.reps + 3) * FK_DM_CHIPS - 1) + 3.0;
   double late = result.ends ? (double)result.burst[0].end_sample - last_chip : 0.0;
@@ -401,8 +398,6 @@ static void test_one_symbol(void) {
   snprintf(detail, sizeof(detail), "beats %d, ends %d, bursts %u, end %.1f samples after the symbol",
            result.beats, result.ends, result.counters.bursts, late);
   check(ok, "burst of one symbol: received, and ended one repetition after its symbol", detail);
-  free(in_i);
-  free(in_q);
 }
 
 static void test_chain(const char *code_path) {
@@ -455,12 +450,7 @@ static void test_chain(const char *code_path) {
     w.phase = 2.0 + c;
     w.start = 650.25 + 31 * c;
     w.seed = 500 + c;
-    int64_t count = wave_length(&w, 600);
-    int16_t *in_i = malloc(sizeof(int16_t) * count), *in_q = malloc(sizeof(int16_t) * count);
-    fk_dm_wave_samples(&w, count, in_i, in_q);
-    run_stream(&cfg, in_i, in_q, count, &result);
-    free(in_i);
-    free(in_q);
+    run_wave(&cfg, &w, &result);
     int wrong = -1;
     long winner_metric = 0, clamped = 0;
     if (result.beats == n) {
