@@ -168,9 +168,9 @@ clone: `.ci/run` with an empty HOME passed all fourteen steps in 58 minutes,
 and `make pnr` as one command passed in 137 minutes (every layout met at both
 corners with every net routed and no router violation, every routed netlist
 proved equal to its RTL, and the gate-level tests of both decoder builds and
-of the demodulator passed), both on a machine loaded by other runs. Its
-figures were those of the tables below that are marked as of release 1.1 or
-that this tree did not change. Since the tag, the decoder keeps Q' at 7 bits
+of the demodulator passed), both on a machine loaded by other runs. The
+tables below give its figures where they are marked as of release 1.1. Since
+the tag, the decoder keeps Q' at 7 bits
 for the a posteriori update and takes new recovery offsets, and the
 demodulator's threshold test uses a held energy and its marker test looks
 one repetition ahead. Each table says which figures were measured again on
@@ -203,8 +203,8 @@ code). Since release 1.1 the variable-node step keeps Q' at 7 bits for the
 update and clips it at 63 toward the check node only, which ended the failed
 frames that finished with every decision wrong, and the offsets were chosen
 again with it: 2 on the gf32 tables of 30 x 4 blocks and 1 on the gf64
-tables of 16 x 4. The rows after the first were measured with Q' of 6 bits
-for the update, on the model of release 1.1.
+tables of 16 x 4. The rows marked release 1.1 and the last three rows were
+measured on the model of release 1.1, with Q' of 6 bits for the update.
 
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
