@@ -1232,11 +1232,15 @@ Results
        compared in 268,735 cycles. Shortest symbol 127 cycles at one sample a
        clock.
    * - ``make test-demod-sweep`` (seeds 1 to 20, 21 tests each)
-     - 420 of 420 passed, 0 failed, no listed known issue, in 8.3 minutes
-       with one job. The 420 runs compared 206,323 repetitions and symbols,
-       3,353 detections (1,117 of them false) and 128,667 beats. 127,987
-       beats were valid at exactly T_in + 57 with the buffer empty and 80
-       later behind pending beats, none early. With the threshold test on
+     - 420 of 420 passed, 0 failed, no listed known issue, in 18 minutes
+       with two jobs on a loaded machine, with the held energy and the
+       look-ahead marker test. The 420 runs compared 206,418 repetitions
+       and symbols, 3,386 detections (1,144 of them false) and 128,695
+       beats. 128,015 beats were valid at exactly T_in + 57 with the buffer
+       empty and 80 later behind pending beats, none early. With the held
+       energy and the marker test of one repetition at a time the sweep
+       passed 420 of 420 with 206,323 repetitions and symbols. With the
+       threshold test on
        E_n alone the sweep had passed 418 of 420, with ``strong_step`` failing
        as a listed known issue on seeds 11 and 15.
    * - ``make test-demod-sweep DEMOD_TB_TESTS="late_detect strong_step"``
@@ -1312,9 +1316,12 @@ In the five trials after a detection on noise at THRESH = 700, every such
 detection failed the signal test and kept the block busy for 2,178 to 2,306
 samples. A burst whose preamble began 100 samples after the detection was
 first detected 17 or 18 repetitions into its preamble, once the block was
-back in SEARCH, and was taken with its marker 1 to 11 repetitions late on 19
-seeds and lost on seed 11. Counted from the repetitions (not traced), its
-ESTIMATE repetitions then reach repetition 32 or 33, where the marker is. Bursts at 400, 700, 1,400 and 2,800 samples were received
+back in SEARCH. With the look-ahead marker test it was received on 13 seeds
+and taken with its marker one repetition late on 7. With the marker test of
+one repetition at a time it had been taken 1 to 11 repetitions late on 19
+seeds and lost on seed 11, because, counted from the repetitions (not
+traced), its ESTIMATE repetitions reach repetition 32 or 33, where the marker
+is. Bursts at 400, 700, 1,400 and 2,800 samples were received
 on every seed, first detected 14 or 15, 12 or 13, 7 or 8 and 2 repetitions
 into their preambles. The model and the design agree on every record, so
 these are figures of the algorithm (design-review row 39), and the test
@@ -1330,10 +1337,12 @@ after their last chip (``counter_load``, the first two bursts on every seed).
 The marker and payload of such a burst take six repetitions, so the
 detector's sum over K_det = 8 repetitions still holds two of its preamble
 repetitions then. That this causes the detection is inferred and has not
-been checked. In ``short_gap`` a second burst 150 samples after the first was
-taken with its marker 1 to 13 repetitions late on every seed, and one 50
-samples after it 2 to 14 repetitions late on 18 seeds and lost on the other
-two. At 300 samples it was received on every seed. The model and the design
+been checked. In ``short_gap`` with the look-ahead marker test a second burst
+50 samples after the first was taken with its marker one repetition late on
+every seed, and at 150 and 300 samples it was received on every seed. With
+the marker test of one repetition at a time, one 150 samples after the first
+was taken 1 to 13 repetitions late on every seed, and one 50 samples after it
+2 to 14 repetitions late on 18 seeds and lost on the other two. The model and the design
 agree on these as well.
 
 In ``extremes`` the burst was received on every seed at (R, K_det, P, K_a) =

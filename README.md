@@ -263,7 +263,7 @@ so their run times are upper figures.
 
 | Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.17 M cells) | gf64, full netlist (3.08 M cells) | Target |
 | --- | --- | --- | --- |
-| Test `smoke` on the synthesized netlist, started from X | GF32GLS | passed, 7,256 cycles, 224 s with a 61 s compile on a loaded machine, 6.3 GB | one top-level test |
+| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles; compile 64 s in 4.4 GB, run 63 s, on a loaded machine | passed, 7,256 cycles, 224 s with a 61 s compile on a loaded machine, 6.3 GB | one top-level test |
 | Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | 5 edges in reset and 4 after release, all known | all known |
 
 | Figure | gf32 | gf64 | Target |
@@ -309,22 +309,22 @@ minutes, and `make formal` passed on the final tree.
 
 | Figure (`make synth`, slow corner, 96 MHz) | fk_demod | Target |
 | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.23 ns | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, with the 1 ns margin held back | -1.44 ns (Farrow, `window_s6` to `t1_part_s7`) | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.21 ns (release 1.1: +1.23 ns) | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, with the 1 ns margin held back | -1.53 ns (detector, `scaled_s13` to `level_square_s14`) | |
 | Critical path after repair | the argmax row select (`cycle_q` to `best_im_q`) | |
-| Cells (registers), area, macros | 156 k (18.6 k), 4.13 mm², 20 x 2P 256x32 | |
-| Run time on 8 threads, peak memory | 2.3 minutes, 0.67 GB | |
+| Cells (registers), area, macros | 159 k (19.0 k), 4.17 mm², 20 x 2P 256x32 | |
+| Run time on 8 threads, peak memory | 2 minutes on a loaded machine, 1.07 GB | |
 
 | Figure (`make pnr`, 96 MHz) | fk_demod, whole | Target |
 | --- | --- | --- |
-| Cells (registers), SRAM macros | 178 k (18.6 k), 20 x 2P 256x32 | |
-| Cell area, of which macros; die | 4.28 mm², 1.93 mm²; 2.79 x 2.79 mm | |
+| Cells (registers), SRAM macros | 177 k (19.0 k), 20 x 2P 256x32 | |
+| Cell area, of which macros; die | 4.33 mm², 1.93 mm²; 2.80 x 2.80 mm | |
 | Unrouted nets, router violations | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.68 / +5.04 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.28 / +0.14 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +1.97 / +0.98, +6.92 / +0.40 ns | 0 or more |
-| Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 62,652 compare points, 20 macros at their pins | proved |
-| Flow run time, largest step's memory | 7 minutes, 1.6 GB; the two equivalence steps 2.6 minutes | |
+| Worst setup slack, slow / fast | +1.48 / +5.05 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.26 / +0.14 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +3.37 / +1.15, +7.51 / +0.47 ns | 0 or more |
+| Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 63,903 compare points, 20 macros at their pins | proved |
+| Flow run time, largest step's memory | 28 minutes on a loaded machine, 1.6 GB; the two equivalence steps 6 minutes on 2 threads | |
 | Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 140 s with a 4 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
 | Control outputs known from the first clock edge to the first handshake (`make gls-dm`) | 4 edges in reset and 7 after release, all known | all known |
 
