@@ -648,8 +648,11 @@ after it.
        marker: the marker is 1 to 14 repetitions late on 19 seeds and the
        burst is lost on one. The model does the same.
      - Serious
-     - Not fixed. A marker test that looks one repetition ahead, or one
-       that runs through ESTIMATE, would be needed. Listed as a known issue.
+     - The late detection after a strong burst is gone with the held energy
+       (row 45), so ``late_detect`` now makes its false detection on noise
+       at THRESH = 700. With the look-ahead marker test (row 47) a burst 100
+       samples after it is received on 13 seeds and takes its marker one
+       repetition late on 7. Still listed as a known issue.
      - ``make test-demod-sweep``, test ``late_detect``, seeds 1 to 20: the
        design equal to the model on every record, bursts from 400 samples
        after the detection received on every seed.
@@ -659,9 +662,13 @@ after it.
        after the first takes its marker 1 to 14 repetitions late, or is
        lost. The model does the same.
      - Serious
-     - Not fixed, as row 39. Listed as a known issue.
-     - ``make test-demod-sweep``, test ``short_gap``: late on 38 of 40 runs
-       at 50 and 150 samples, lost on 2, received on all 20 at 300 samples.
+     - With the look-ahead marker test (row 47) the second burst takes its
+       marker one repetition late at 50 samples and is received from 150
+       samples on. Still listed as a known issue.
+     - ``make test-demod-sweep``, test ``short_gap``: one repetition late on
+       all 20 seeds at 50 samples, received on all 20 at 150 and 300
+       samples (with the earlier marker test: late on 38 of 40 runs at 50
+       and 150 samples, lost on 2).
    * - 41
      - At K_det = 1 and the default THRESH the detector can fire inside the
        first preamble repetition. The signal test then fails, and the false
