@@ -325,10 +325,11 @@ minutes, and `make formal` passed on the final tree.
 | Worst recovery / removal slack of the reset tree, slow / fast | +3.37 / +1.15, +7.51 / +0.47 ns | 0 or more |
 | Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 63,903 compare points, 20 macros at their pins | proved |
 | Flow run time, largest step's memory | 28 minutes on a loaded machine, 1.6 GB; the two equivalence steps 6 minutes on 2 threads | |
-| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 140 s with a 4 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
+| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 132 s with a 5 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
 | Control outputs known from the first clock edge to the first handshake (`make gls-dm`) | 4 edges in reset and 7 after release, all known | all known |
 
-Every figure of the demodulator above was measured on the RTL of this tree.
+Every figure of the demodulator above was measured on the RTL of this tree,
+except the rows marked release 1.1.
 Its layout synthesizes the decision and output units with their borders kept
 (1.8 % more cells than the flat build of `make synth`), so that the
 equivalence check can decide their products.
