@@ -297,7 +297,7 @@ minutes, and `make formal` passed on the final tree.
 | Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 21 of 21 passed | |
 | The same on seeds 1 to 20 (`make test-demod-sweep`) | 420 of 420 passed, 0 failed; 206,418 symbols, 3,386 detections (1,144 false) and 128,695 beats compared | |
 | Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 128,015 such beats, none early | 57 cycles, the specification's |
-| Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,284 cycles | |
+| Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,081 cycles | |
 | Chain on the model of release 1.1, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 49 to 52 at 1.5 dB, 41 to 44 at 1.6 dB, 45 to 48 at 1.7 dB) | FER 4.38e-2, 9.75e-3 and 3.25e-3; FER 1e-2 at 1.60 dB against 1.43 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`), a loss of 0.17 dB; 6, 3 and 3 bursts missed | loss of 1.0 dB or less at 20,000 bursts a point |
 | Chain on the model of this tree, 2,000 bursts a point (`make dmfer EBN0=x FRAMES=2000 DMFER_SEED=61`, x = 1.4, 1.5 and 1.6) | FER 7.65e-2, 1.30e-2 and 4.0e-3; FER 1e-2 at 1.52 dB against 1.29 dB for the decoder on ideal metrics, a loss of 0.23 dB; 2 bursts missed a point | loss of 1.0 dB or less at 20,000 bursts a point (not run at that count on this tree) |
 | Chain in RTL on noisy bursts at random offsets, six bursts a point (`make dmrtlfer`, SEED = 11, release 1.1) | 1.4 / 1.6 / 1.8 dB: 0 missed, 1 / 1 / 0 frame errors, 0 mismatches against either model, 7.00 / 4.67 / 3.50 iterations a frame, worst latency 2,151 / 2,151 / 1,214 cycles | |
