@@ -84,3 +84,16 @@ int dm_carrier_model_sample(int in_i, int in_q, int64_t *values) {
   }
   return flags;
 }
+
+/* one derotated chip at phase v; bit 0 of the result is set when a part was clamped at
+   the top, bit 1 when one was clamped at the bottom */
+int dm_carrier_derotate(int re, int im, int phase, int *out_re, int *out_im) {
+  tables_init();
+  int index = (phase >> (NCO_FRAC - TABLE_BITS)) & ((1 << TABLE_BITS) - 1);
+  int64_t c = cos_table[index];
+  int64_t s = cos_table[(index - (1 << (TABLE_BITS - 2))) & ((1 << TABLE_BITS) - 1)];
+  int64_t raw_re = asr(re * c + im * s + 1024, 11);
+  int64_t raw_im = asr(im * c - re * s + 1024, 11);
+  fk_dm_derotate(re, im, phase, out_re, out_im);
+  return (raw_re > 1023 || raw_im > 1023 ? 1 : 0) | (raw_re < -1023 || raw_im < -1023 ? 2 : 0);
+}

@@ -53,6 +53,13 @@ module fk_dm_carrier_tb;
     output int in_i,
     output int in_q
   );
+  import "DPI-C" function int dm_carrier_derotate(
+    input int re,
+    input int im,
+    input int phase,
+    output int out_re,
+    output int out_im
+  );
 
   typedef enum {
     ITEM_ACQUIRE,
@@ -259,6 +266,69 @@ module fk_dm_carrier_tb;
     while (pending.size() != 0) @(negedge clk);
   endtask
 
+  // Chips at the corners of the 11-bit range, over two turns of the NCO at the largest
+  // frequency word of each sign. A part derotated at 45 degrees reaches about 1447 before
+  // the clamp at 1023.
+  task automatic corner_chips();
+    int corners[4][2] = '{'{1023, 1023}, '{-1024, -1024}, '{1023, -1024}, '{-1024, 1023}};
+    int freqs[2] = '{(1 << (CARRIER_FREQ_W - 1)) - 1, -((1 << (CARRIER_FREQ_W - 1)) - 1)};
+    int phase_mask = (1 << CARRIER_PHASE_W) - 1;
+    int clamped_high = 0;
+    int clamped_low = 0;
+    int chips = 0;
+    foreach (freqs[f]) begin
+      item_t start;
+      int phase;
+      phase = (32'h12_3456 * (f + 1)) & phase_mask;
+      start.kind = ITEM_ACQUIRE;
+      start.values = '{default: 0};
+      start.values[F_START_PHASE] = longint'(phase);
+      start.values[F_START_FREQ] = longint'(freqs[f]);
+      pending.push_back(start);
+      for (int k = 0; k < 2 * CHIPS; k++) begin
+        item_t chip;
+        logic [1:0] on_corner;
+        logic [1:0] half_corner;
+        int out_re;
+        int out_im;
+        int flags;
+        int chip_index;
+        on_corner = 2'(k);
+        half_corner = 2'(k + 1 + f);
+        chip_index = k % CHIPS;
+        chip.kind = ITEM_STROBE;
+        chip.values = '{default: 0};
+        chip.values[F_SAMPLE] = longint'(40_000 + 2 * k);
+        chip.values[F_CHIP] = longint'(chip_index);
+        chip.values[F_PHASE] = longint'(phase);
+        chip.values[F_FREQ] = longint'(freqs[f]);
+        chip.values[F_IN_ON_RE] = longint'(corners[on_corner][0]);
+        chip.values[F_IN_ON_IM] = longint'(corners[on_corner][1]);
+        chip.values[F_IN_HALF_RE] = longint'(corners[half_corner][0]);
+        chip.values[F_IN_HALF_IM] = longint'(corners[half_corner][1]);
+        flags = dm_carrier_derotate(corners[on_corner][0], corners[on_corner][1], phase, out_re,
+                                    out_im);
+        chip.values[F_ON_RE] = longint'(out_re);
+        chip.values[F_ON_IM] = longint'(out_im);
+        clamped_high += flags & 1;
+        clamped_low += (flags >> 1) & 1;
+        flags = dm_carrier_derotate(corners[half_corner][0], corners[half_corner][1],
+                                    (phase + (freqs[f] >>> 1)) & phase_mask, out_re, out_im);
+        chip.values[F_HALF_RE] = longint'(out_re);
+        chip.values[F_HALF_IM] = longint'(out_im);
+        clamped_high += flags & 1;
+        clamped_low += (flags >> 1) & 1;
+        pending.push_back(chip);
+        chips++;
+        phase = (phase + freqs[f]) & phase_mask;
+      end
+    end
+    while (pending.size() != 0) @(negedge clk);
+    $display("fk_dm_carrier_tb: %0d corner chips, %0d samples clamped at the top, %0d at the bottom",
+             chips, clamped_high, clamped_low);
+    if (clamped_high == 0 || clamped_low == 0) mismatch("the corner chips missed a clamp");
+  endtask
+
   localparam int BURST_SAMPLES = (32 + 2 + BURST_SYMS) * 128 + 800;
 
   initial begin
@@ -290,6 +360,7 @@ module fk_dm_carrier_tb;
     wave_samples(longint'(seed) + 43, 0.0, 0.002, 3.0, 60.0, 211.5, 0.125, BURST_SAMPLES);
     gap_percent = 20;
     wave_samples(longint'(seed) + 44, 10.0, -0.001, -0.7, -70.0, 150.25, 0.25, BURST_SAMPLES);
+    corner_chips();
 
     repeat (20) @(negedge clk);
     if (expected.size() != 0) mismatch($sformatf("%0d model chips never seen", expected.size()));
