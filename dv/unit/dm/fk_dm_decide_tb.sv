@@ -582,6 +582,31 @@ module fk_dm_decide_tb;
     end
   endtask
 
+  // S on the negative real axis and one or two steps beside it, at magnitudes from 2^7
+  // to 2^23. Most give theta = -2^15, whose F = 4 theta is clamped to -(2^17 - 1).
+  task automatic freq_floor_peaks();
+    int clamped;
+    clamped = 0;
+    for (int n = 0; n < 64; n++) begin
+      peak_t p;
+      p.s_re = -((1 << (SUM_W - 1)) - 1) >>> (n % 17);
+      p.s_im = (n / 17) * ((n % 2 == 0) ? 1 : -1);
+      p.c_re = draw_corr_part();
+      p.c_im = draw_corr_part();
+      p.name = $sformatf("S (%0d, %0d) on the negative axis", p.s_re, p.s_im);
+      dmd_acquire_direct(p.s_re, p.s_im, p.c_re, p.c_im, int'(det_reps), p.freq_est, p.sum_mag,
+                         p.freq, p.phase, p.scale);
+      if (p.freq == -((1 << (CARRIER_FREQ_W - 1)) - 1)) begin
+        clamped++;
+      end
+      run_peak(p);
+    end
+    $display("F at its lower bound on %0d of 64 peaks beside the negative axis", clamped);
+    if (clamped == 0) begin
+      fail("frequency word", "no peak reached the lower bound of F");
+    end
+  endtask
+
   initial begin
     int seed;
     int scale;
@@ -661,6 +686,8 @@ module fk_dm_decide_tb;
         end
       end
     end
+
+    freq_floor_peaks();
 
     $display(
         "fk_dm_decide: %0d detections (%0d exact divisions), %0d symbols, %0d estimates (%0d failing the signal test), longest job %0d cycles",
