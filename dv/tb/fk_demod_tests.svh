@@ -800,6 +800,10 @@
         watchdog_cycles = 60_000;
         test_full_scale();
       end
+      "freq_floor": begin
+        watchdog_cycles = 60_000;
+        test_freq_floor();
+      end
       default: $fatal(1, "fk_demod_tb: no test %s", test_name);
     endcase
   end
@@ -1540,5 +1544,25 @@
     add_burst(20.0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.5, 63, 500, 40);
     feed_rest();
     expect_at_least("detections", count_detects, 2);
+    finish_test();
+  endtask
+
+  // A noiseless burst at -1/128 of the chip rate turns exactly half a cycle a repetition,
+  // so S lies on the negative real axis and theta is -2^15. 4 theta is then one below the
+  // frequency word's range and is clamped. The offset is about twice the largest that the
+  // waveform allows.
+  task automatic test_freq_floor();
+    int count;
+    configure(63, 0);
+    enable();
+    count = 300 + dmt_burst_samples(int'(regs[4]), 63, 0.0) + 40;
+    if (dmt_wave_burst(int'($urandom), 100.0, -1.0 / 128.0, 0.0, 0.0, 300.0, 0.25, int'(regs[4]),
+                       63, count) == 0) begin
+      fail("the waveform does not fit the generator's buffer");
+    end
+    feed_rest();
+    drain(800);
+    expect_at_least("detections", count_detects, 1);
+    apb_read_expect(ADDR_FREQ_EST, 32'hFFFF_8000, 1'b0, "FREQ_EST of the burst at -1/128");
     finish_test();
   endtask
