@@ -1202,6 +1202,14 @@ seed.
        after them. The second burst's outcome is read from a copy of the
        model and reported, and BURSTS must count the model's bursts of each
        trial.
+   * - ``freq_floor``
+     - One noiseless burst of 63 symbols at level 1/4 with a carrier offset
+       of -1/128 of the chip rate, no clock offset, phase 0 and its first
+       chip at sample 300. The carrier turns exactly half a cycle a
+       repetition, so S lies on the negative real axis and the CORDIC gives
+       theta = -2^15, whose 4 theta is clamped to -(2^17 - 1). The burst
+       must be detected and FREQ_EST must read -32,768. The offset is about
+       twice the largest of the waveform.
 
 Each test has a cycle watchdog that ends it as a failure.
 
@@ -1231,6 +1239,20 @@ Results
        ``long_bursts``: 2,071 repetitions and symbols and 2,016 beats
        compared in 268,735 cycles. Shortest symbol 127 cycles at one sample a
        clock.
+   * - ``make test-demod-top DEMOD_TB_TESTS=freq_floor`` and ``make
+       test-demod-top`` (SEED = 7), with ``freq_floor`` in the list
+     - 22 of 22 passed in 23 s with two jobs, the lint included and the
+       build apart. ``freq_floor``: one detection with theta = -32,768 in the
+       design and the model, 88 repetitions and symbols, one burst and 63
+       beats compared, FREQ_EST read as -32,768.
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 22 tests each, with
+       ``freq_floor``)
+     - 440 of 440 passed, 0 failed, no listed known issue, in 8.8 minutes
+       with two jobs. The 440 runs compared 208,178 repetitions and
+       symbols, 3,406 detections (1,144 of them false) and 129,955 beats.
+       129,195 beats were valid at exactly T_in + 57 with the buffer empty
+       and 80 later behind pending beats. ``freq_floor`` gave theta =
+       -32,768 on every seed.
    * - ``make test-demod-sweep`` (seeds 1 to 20, 21 tests each)
      - 420 of 420 passed, 0 failed, no listed known issue, in 18 minutes
        with two jobs on a loaded machine, with the held energy and the
@@ -1380,12 +1402,14 @@ unit testbenches in ``dv/unit/dm/`` are not counted.
 The files counted are ``rtl/fk_demod.sv``, the units ``rtl/fk_dm_*.sv`` and
 the shared modules that the block uses: the reset synchronizer, the RAM
 wrapper and the event counter. Line and branch figures must each reach 90 %.
-The demodulator's exclusions are of three kinds: the carrier unit's constant
+The demodulator's exclusions are of four kinds: the carrier unit's constant
 function ``make_cos_table``, which runs at elaboration only, the RAM
 wrapper's collision model, which exists in simulation only and which the
 output buffer never meets because it reads only slots whose write has ended,
-and the write case of ``fk_dm_regs`` for a select that is not writable,
-because a write to a read-only or unmapped word is refused in its setup phase.
+the write case of ``fk_dm_regs`` for a select that is not writable,
+because a write to a read-only or unmapped word is refused in its setup phase,
+and three saturations that no input at the block's ports can make act
+(see Saturations below).
 The annotated sources are written to ``build/coverage/annotated-demod/``.
 
 The cover points are ``cover property`` statements in
@@ -1449,7 +1473,70 @@ and ``make test-demod-sweep`` (seeds 1 to 20), 21 tests each, in the
 failed as a listed known issue (seeds 11 and 15) wrote no data. The
 demodulator reached 99.1 % of lines (344 of 347) and 99.0 % of branches
 (475 of 480), and every cover point was hit but the two gaps. The points
-left are saturations that no test reached: the clamps of the interpolator
-output and of the detector's rounded correlation, the derotator's output
-clamp and the lower bound of the carrier frequency word in the decision
-unit. Whether they can be reached has not been analysed.
+left were four saturations that no test reached. The next section gives
+their analysis. The lower bound of the carrier frequency word can
+act and is reached by ``freq_floor``, whose run of ``make test-demod-top``
+takes the clamp's arm. The other three cannot act from the block's ports and
+are excluded in ``dv/coverage/exclusions.txt``. ``make coverage`` has not
+been run since, because it needs the decoder's runs too. The coverage
+script was run on the demodulator alone (``dv/coverage/coverage.py`` with
+``--demod`` and ``--partial``) on the data of ``make test-demod-top`` and
+``make test-demod-sweep`` with ``freq_floor``, 462 runs. It gave 99.7 % of
+lines (350 of 351) and 99.8 % of branches (487 of 488) with the new
+exclusions, every cover point hit but the two gaps. The line and branch
+left are the arm of ``fk_dm_ctrl`` that gives the symbol kind MARKER once
+the payload count has reached BURST_SYMS, which has not been analysed.
+
+Saturations
+~~~~~~~~~~~
+
+Each bound below follows from the widths and ranges at the clamp's inputs.
+Filtered samples have 10 bits, -512 to 511 at the ports of the detector and
+the timing unit. The front end's own clamp keeps them to -511 to 511.
+
+Interpolator output (sat_11 in ``fk_dm_timing``). On the middle interval the
+cubic Lagrange weights of a, b, c and d are -mu(1 - mu)(2 - mu)/6,
+(1 - mu^2)(2 - mu)/2, mu(1 + mu)(2 - mu)/2 and -mu(1 - mu^2)/6. Their
+absolute values add up to 1 + mu(1 - mu), which is at most 1.25 at
+mu = 1/2, so the exact interpolated value lies within +/-640. The three
+truncations leave t less than 3 below its exact value, which is less than
+1/8 after the scaling by 1/24. The factor 43691 / 2^20 exceeds 1/24 by 8
+parts in 2^20, which adds less than 0.03 at the largest t of 2^16. With the
+rounding the output therefore stays within +/-640, and the clamp at
++/-1,023 cannot act. The intermediate values do not wrap either: abs(d1) and
+abs(d2) are at most 12 x 512, abs(d3) at most 8 x 512, and every t stays
+within +/-2^16, inside its 17 or 18 bits.
+
+Rounded correlation (sat_12 in ``fk_dm_detect``). C_n adds 64 filtered
+samples, 28 of them negated because p has 28 chips of -1. C_n therefore
+lies from -(36 x 512 + 28 x 511) = -32,740 to 36 x 511 + 28 x 512 = 32,732,
+and (C_n + 8) >> 4 from -2,046 to 2,046, one step inside the clamp at
++/-2,047 at each end. The clamp cannot act. With the front end's range of
++/-511 the bound is +/-2,044. No group of eight taps of the first adder level is all -1, so
+its 13-bit sums do not wrap.
+
+Derotator output (sat_11 in ``fk_dm_carrier``). Each part is a sum of the
+two parts of r times COS(i) and SIN(i), plus 1,024, shifted right by 11.
+Over the table abs(COS(i)) + abs(SIN(i)) is at most 2,895. At the carrier
+unit's port, where each part of r runs from -1,024 to 1,023, a derotated
+part reaches 1,448 and -1,447, so the clamp can act. For example
+r = (1,023, 1,023) at i = 128, where COS and SIN are both 1,447, gives
+(2 x 1,023 x 1,447 + 1,024) >> 11 = 1,446. Within the block r comes from
+the interpolator, whose parts are within +/-640, so a derotated part is at
+most (640 x 2,895 + 1,024) >> 11 = 905, and the clamp cannot act from the
+block's ports. The carrier unit testbench drives 256 chips at the four
+corners of the 11-bit range over two turns of the NCO, at F = 131,071 and
+F = -131,071, and compares both samples of every chip with the model's
+derotation. Parts are clamped at both ends.
+
+Carrier frequency word (lower bound of sat_18 of 4 theta in
+``fk_dm_decide``). theta has 16 bits, so 4 theta runs from -131,072 to
+131,068, and only theta = -32,768 falls outside +/-131,071. The design
+therefore has no upper bound. The CORDIC gives -32,768 when S has a
+negative real part and lies within about 8 x 2^-20 cycle of the negative
+real axis, that is when the carrier turns half a cycle in 64 chips. This
+is an offset of -1/128 of the chip rate (0.78 %), twice the largest of the
+waveform but within what the input port takes, and ``freq_floor`` sends it.
+The decision unit testbench drives 64 peaks with Re S from -(2^23 - 1) to
+-128 and Im S from -3 to 3, and compares theta, M_S, F, phase_0 and U of
+each with the model. 39 of them give the clamped F.
