@@ -242,6 +242,121 @@ module fk_dm_corr_tb;
     end
   endfunction
 
+  // marker repetition whose on-time chips despread by p sum to sum
+  function automatic bit add_marker_rep(string name, int sum, bit test);
+    symbol_t s;
+    int cover_chips[CHIPS];
+    int rest;
+    longint marker_now;
+    s.name = name;
+    s.kind = SYMBOL_MARKER;
+    s.sent_kind = SYMBOL_MARKER;
+    s.index = 0;
+    s.last = 0;
+    s.code_slot = 0;
+    s.marker_test = test;
+    s.amp_reps = plan_amp_reps;
+    s.burst_syms = plan_burst_syms;
+    s.amplitude = plan_amplitude;
+    rest = sum;
+    for (int k = 0; k < CHIPS; k++) begin
+      int value;
+      value = rest / int'(CHIPS - k);
+      if (k < CHIPS - 1) value += draw(129) - 64;
+      if (value > CHIP_MAX) value = CHIP_MAX;
+      if (value < -CHIP_MAX) value = -CHIP_MAX;
+      rest -= value;
+      s.despread[k] = fk_dm_preamble_chip(k);
+      s.on_re[k] = value * s.despread[k];
+      s.on_im[k] = draw_chip();
+      s.half_re[k] = draw_chip();
+      s.half_im[k] = draw_chip();
+    end
+    marker_now = fk_dm_marker_corr(s.on_re, s.amp_reps);
+    if (rest != 0 || marker_now != 2 * longint'(s.amp_reps) * longint'(sum)) begin
+      fail(name, $sformatf("chips give %0d, not 2 K_a times %0d", marker_now, sum));
+    end
+    s.found = test && fk_dm_marker_test(marker_older, marker_old, marker_now,
+                                        longint'(s.amplitude)) != 0;
+    marker_older = marker_old;
+    marker_old = marker_now;
+    if (s.found) begin
+      s.kind = SYMBOL_PAYLOAD;
+      s.last = s.burst_syms == 1;
+      s.name = {s.name, ", found"};
+      fk_dm_corr_cover(1, cover_chips);
+      s.despread = cover_chips;
+    end
+    s.short_chip = (draw(4) == 0) ? -1 : 1 + draw(CHIPS - 1);
+    s.stall_chip = draw(CHIPS);
+    s.stall = 0;
+    s.winner = draw(ROWS);
+    plan.push_back(s);
+    return s.found;
+  endfunction
+
+  int bound_cases = 0;
+  int bound_found[3] = '{0, 0, 0};
+  int bound_reps[3] = '{1, 8, 15};
+
+  // Three marker repetitions v_(r-2), v_(r-1) and v_r, with A_q set so that v_r lies offset
+  // away from the bound of one inequality. The other two hold by hundreds of steps of 2 K_a,
+  // so that one alone decides. The expected result is the rule itself, which the model must
+  // give as well.
+  function automatic void add_marker_bound(int inequality, int offset, int amp_reps, int scale);
+    int sums[3];
+    longint older;
+    longint old;
+    longint now;
+    longint amplitude_q;
+    longint single;
+    longint pair;
+    bit holds[3];
+    bit expected;
+    bit found;
+    string name;
+    case (inequality)
+      1: sums = '{1000, -200, 50};
+      2: sums = '{1000, 200, -300};
+      default: sums = '{-500, 100, 1000};
+    endcase
+    foreach (sums[i]) sums[i] *= scale;
+    older = 2 * longint'(amp_reps) * sums[0];
+    old = 2 * longint'(amp_reps) * sums[1];
+    now = 2 * longint'(amp_reps) * sums[2];
+    case (inequality)
+      1: amplitude_q = 2 * older - now + longint'(offset);
+      2: amplitude_q = 2 * (older + old) - now + longint'(offset);
+      default: amplitude_q = now - longint'(offset) + 2 * (older + old);
+    endcase
+    name = $sformatf("marker bound %0d, offset %0d, K_a %0d, A_q %0d", inequality, offset,
+                     amp_reps, amplitude_q);
+
+    single = 2 * older - amplitude_q;
+    pair = 2 * (older + old) - amplitude_q;
+    holds = '{now > single, now > pair, now < -pair};
+    expected = inequality == 3 ? offset < 0 : offset > 0;
+    foreach (holds[i]) begin
+      if (i != inequality - 1 && !holds[i]) fail(name, $sformatf("inequality %0d fails", i + 1));
+    end
+    if (holds[inequality-1] != expected || amplitude_q < 0 ||
+        amplitude_q >= (1 << AMPLITUDE_W)) begin
+      fail(name, "the case is not at the bound it names");
+    end
+
+    plan_amp_reps = amp_reps;
+    plan_burst_syms = 1 + bound_cases % 2;
+    plan_amplitude = int'(amplitude_q);
+    void'(add_marker_rep({name, " r-2"}, sums[0], 1'b0));
+    void'(add_marker_rep({name, " r-1"}, sums[1], 1'b0));
+    found = add_marker_rep({name, " r"}, sums[2], 1'b1);
+    if (found != expected) begin
+      fail(name, $sformatf("model gives %0d, the rule %0d", found, expected));
+    end
+    bound_cases++;
+    bound_found[inequality-1] += int'(found);
+  endfunction
+
   // expected correlations and half-chip sum by the model's transform
   function automatic void check_rows(symbol_t s);
     int u_re[CHIPS];
@@ -424,6 +539,16 @@ module fk_dm_corr_tb;
     add_burst("burst 5", 6, 8, 6, 1, 1'b1, 1'b0, 8, 8 * 64 * CHIP_MAX, '{1, 1, 2, 2}, 1);
     // the largest values: -p, -p at K_a 15 with the largest A_q, then +p
     add_burst("burst 6", 1, 15, 4, 3, 1'b0, 1'b0, 15, (1 << AMPLITUDE_W) - 1, '{2, 2, 1}, 1);
+
+    // each inequality of the marker test alone at its bound
+    foreach (bound_reps[i]) begin
+      for (int inequality = 1; inequality <= 3; inequality++) begin
+        for (int offset = -2; offset <= 2; offset++) begin
+          add_marker_bound(inequality, offset, bound_reps[i], 1);
+          add_marker_bound(inequality, offset, bound_reps[i], 20);
+        end
+      end
+    end
     symbols = plan.size();
 
     repeat (3) @(negedge clk);
@@ -447,6 +572,8 @@ module fk_dm_corr_tb;
     $display("fk_dm_corr: %0d symbols, shortest %0d cycles, rows and sums by c%0d", symbols,
              shortest, WINNER_CYCLE + 8);
     $display("fk_dm_corr: marker test passed %0d times in %0d", markers_found, markers_tested);
+    $display("fk_dm_corr: %0d marker bound cases, found %0d, %0d and %0d times at inequalities 1, 2 and 3",
+             bound_cases, bound_found[0], bound_found[1], bound_found[2]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "fk_dm_corr unit test failed");
