@@ -375,6 +375,51 @@ static void test_marker_rule(void) {
   check(corr == -1920, "marker correlation scaled by 2 K_a", detail);
 }
 
+/* each inequality of the marker test deciding alone, one step below, at and above its bound */
+static void test_marker_bounds(void) {
+  /* 2 K_a Re c(0) at K_a = 8 of v_(r-2), v_(r-1) and v_r, with the other two inequalities
+     holding by at least 6,400 */
+  static const int64_t values[3][3] = {
+      {16000, -3200, 800},
+      {16000, 3200, -4800},
+      {-8000, 1600, 16000},
+  };
+  for (int i = 0; i < 3; i++) {
+    int64_t older = values[i][0], old = values[i][1], now = values[i][2];
+    int wrong = 0;
+    char detail[200] = "none";
+    for (int offset = -1; offset <= 1; offset++) {
+      int64_t amplitude;
+      if (i == 0) {
+        amplitude = 2 * older - now + offset;
+      } else if (i == 1) {
+        amplitude = 2 * (older + old) - now + offset;
+      } else {
+        amplitude = now - offset + 2 * (older + old);
+      }
+      int64_t single = 2 * older - amplitude;
+      int64_t pair = 2 * (older + old) - amplitude;
+      int holds[3] = {now > single, now > pair, now < -pair};
+      int want = i == 2 ? offset < 0 : offset > 0;
+      int alone = holds[i] == want;
+      for (int j = 0; j < 3; j++) alone = alone && (j == i || holds[j]);
+      int found = fk_dm_marker_test(older, old, now, amplitude);
+      if (!alone || found != want) {
+        if (!wrong) {
+          snprintf(detail, sizeof(detail),
+                   "v_r %+d from the bound (A_q %lld): found %d, the rule %d%s", offset,
+                   (long long)amplitude, found, want, alone ? "" : ", not decided alone");
+        }
+        wrong++;
+      }
+    }
+    char name[96];
+    snprintf(name, sizeof(name),
+             "marker test, inequality %d alone, one below, at and above its bound", i + 1);
+    check(!wrong, name, detail);
+  }
+}
+
 /* a burst of one symbol ends one repetition after its symbol */
 static void test_one_symbol(void) {
   int data = 37;
@@ -498,6 +543,7 @@ int main(int argc, char **argv) {
   test_strong();
   test_back_to_back();
   test_marker_rule();
+  test_marker_bounds();
   test_one_symbol();
   test_after_false();
   test_chain(code);
