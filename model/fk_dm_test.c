@@ -378,7 +378,7 @@ static void test_marker_rule(void) {
 /* each inequality of the marker test deciding alone, one step below, at and above its bound */
 static void test_marker_bounds(void) {
   /* 2 K_a Re c(0) at K_a = 8 of v_(r-2), v_(r-1) and v_r, with the other two inequalities
-     holding by at least 6,400 */
+     holding by at least 4,800 */
   static const int64_t values[3][3] = {
       {16000, -3200, 800},
       {16000, 3200, -4800},
