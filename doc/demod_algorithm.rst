@@ -571,8 +571,9 @@ Model programs
      - Constant tables, FHT, CORDIC, interpolator and derotation; 18 bursts of
        200 symbols at Ec/N0 +10 dB over the corners of frequency, clock offset,
        timing phase and level, every symbol and the payload start checked; two
-       noiseless bursts back to back; the marker test on set values; a burst
-       of one symbol, which ends one repetition after it; a burst at Ec/N0
+       noiseless bursts back to back; the marker test on set values, and with
+       each inequality deciding alone one step below, at and one step above
+       its bound; a burst of one symbol, which ends one repetition after it; a burst at Ec/N0
        0 dB after false detections on noise at a third of the threshold; two
        full bursts at Eb/N0 1.4 dB and one at Ec/N0 +10 dB through the gf64
        decoder model; 2e6 samples of noise at
@@ -723,7 +724,7 @@ took 8, 22, 22, 19 and 14 markers at a wrong repetition and missed 2, 1, 3,
        every frame at this point, because unscaled metrics of 2 c(a) / N0
        clamp many rows at 63, which is the case that the cap 43 / A avoids.
    * - ``make dm-model-test``
-     - 39 passed, 0 failed
+     - 41 passed, 0 failed, 1 listed known issue
 
 Limits
 ------
