@@ -792,6 +792,18 @@
         watchdog_cycles = 80_000;
         test_short_gap();
       end
+      "short_bursts": begin
+        watchdog_cycles = 150_000;
+        test_short_bursts(0);
+      end
+      "short_bursts_mixed": begin
+        watchdog_cycles = 150_000;
+        test_short_bursts(1);
+      end
+      "short_bursts_close": begin
+        watchdog_cycles = 150_000;
+        test_short_bursts(2);
+      end
       "marker_timeout": begin
         watchdog_cycles = 80_000;
         test_marker_timeout();
@@ -1516,6 +1528,111 @@
       $display("RESULT short_gap: second burst %0d samples after the first %s, %0d bursts in the model and %0d in BURSTS",
                gaps[t], verdict, count_bursts - bursts_before, design_after - design_before);
     end
+    finish_test();
+  endtask
+
+  // Bursts of one and two symbols, noiseless (Ec/N0 above 90 dB) and with noise. The bursts
+  // of plan 0 are 3,000 samples apart. Plan 1 has three bursts back to back after bursts of
+  // two symbols, and plan 2 six after bursts of one symbol. BURST_SYMS is written for each
+  // burst while the burst before it runs. A burst is received when the model ends a payload
+  // within half a repetition of its last chip, or of the repetition after it for one symbol.
+  task automatic test_short_bursts(int plan);
+    int symbols[9];
+    real ecn0[9];
+    int leads[9];
+    int bounds[9];
+    bit received[9];
+    longint ends[$];
+    bit matched[$];
+    int ends_seen;
+    int last_beats;
+    int lost;
+    int wrong;
+    string outcome;
+    case (plan)
+      0: begin
+        symbols = '{1, 2, 1, 2, 1, 2, 1, 2, 1};
+        ecn0 = '{100.0, 100.0, 10.0, 10.0, 100.0, 10.0, 0.0, 0.0, 10.0};
+        leads = '{3000, 3000, 3000, 3000, 3000, 3000, 3000, 3000, 3000};
+      end
+      1: begin
+        symbols = '{1, 1, 2, 2, 2, 1, 2, 1, 2};
+        ecn0 = '{100.0, 10.0, 100.0, 10.0, 100.0, 10.0, 10.0, 0.0, 0.0};
+        leads = '{300, 600, 600, 0, 0, 0, 600, 600, 600};
+      end
+      default: begin
+        symbols = '{1, 1, 1, 2, 1, 2, 1, 1, 2};
+        ecn0 = '{100.0, 100.0, 10.0, 10.0, 100.0, 100.0, 10.0, 10.0, 100.0};
+        leads = '{300, 0, 0, 0, 600, 0, 600, 0, 0};
+      end
+    endcase
+    configure(symbols[0], 1);
+    enable();
+    foreach (symbols[b]) begin
+      add_burst(ecn0[b], dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0), 0.125, symbols[b],
+                leads[b], 0);
+      bounds[b] = dmt_wave_length();
+    end
+    add_noise(0.125, 1000);
+
+    // tlast beats and the model's payload ends
+    last_beats = 0;
+    ends_seen = model_bursts_seen;
+    fork
+      forever begin
+        @(negedge clk);
+        if (rst_n && m_axis_tvalid && m_axis_tready && m_axis_tlast) last_beats++;
+        if (model_bursts_seen != ends_seen) begin
+          ends_seen = model_bursts_seen;
+          if (dmt_burst(BURST_END) == END_BY_PAYLOAD) begin
+            ends.push_back(dmt_burst(BURST_END_SAMPLE));
+            matched.push_back(1'b0);
+          end
+        end
+      end
+    join_none
+    foreach (symbols[b]) begin
+      if (b > 0) begin
+        apb_write(ADDR_BURST_SYMS, APB_DATA_W'(symbols[b]));
+        apb_write(ADDR_CODE_SLOT, APB_DATA_W'(b % 2));
+      end
+      feed(bounds[b] - wave_next);
+    end
+    feed_rest();
+    drain(800);
+
+    lost = 0;
+    outcome = "";
+    foreach (symbols[b]) begin
+      longint last_chip;
+      last_chip = longint'(bounds[b]) + (symbols[b] == 1 ? 128 : 0);
+      received[b] = 1'b0;
+      foreach (ends[e]) begin
+        if (ends[e] > last_chip - 64 && ends[e] < last_chip + 64) begin
+          received[b] = 1'b1;
+          matched[e] = 1'b1;
+        end
+      end
+      if (!received[b] && ecn0[b] >= 10.0) begin
+        lost++;
+        fail($sformatf("burst %0d of %0d symbols at %.0f dB, %0d samples after the one before, lost",
+                       b, symbols[b], ecn0[b], leads[b]));
+      end
+      outcome = {outcome, $sformatf(" %0d", received[b])};
+    end
+    wrong = 0;
+    foreach (ends[e]) begin
+      if (!matched[e]) begin
+        wrong++;
+        fail($sformatf("a payload that ends at sample %0d, at no burst's end", ends[e]));
+      end
+    end
+    expect_equal("beats with tlast", last_beats, count_bursts);
+    if (beats_out < count_bursts || beats_out > 2 * count_bursts) begin
+      fail($sformatf("%0d beats for %0d bursts of one or two symbols", beats_out, count_bursts));
+    end
+    $display("RESULT %s: received by burst:%s, %0d lost at 10 dB and above, %0d payloads at no burst's end, %0d beats",
+             test_name, outcome, lost, wrong, beats_out);
     finish_test();
   endtask
 
