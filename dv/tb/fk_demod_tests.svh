@@ -1584,7 +1584,7 @@
         if (rst_n && m_axis_tvalid && m_axis_tready && m_axis_tlast) last_beats++;
         if (model_bursts_seen != ends_seen) begin
           ends_seen = model_bursts_seen;
-          if (dmt_burst(BURST_END) == END_BY_PAYLOAD) begin
+          if (int'(dmt_burst(BURST_END)) == END_BY_PAYLOAD) begin
             ends.push_back(dmt_burst(BURST_END_SAMPLE));
             matched.push_back(1'b0);
           end
@@ -1627,7 +1627,7 @@
         fail($sformatf("a payload that ends at sample %0d, at no burst's end", ends[e]));
       end
     end
-    expect_equal("beats with tlast", last_beats, count_bursts);
+    expect_equal("beats with tlast", longint'(last_beats), longint'(count_bursts));
     if (beats_out < count_bursts || beats_out > 2 * count_bursts) begin
       fail($sformatf("%0d beats for %0d bursts of one or two symbols", beats_out, count_bursts));
     end
