@@ -254,6 +254,11 @@ samples of noise. In ``op`` and ``strong`` every other burst follows a
 stretch of noise alone of 2,000 to 6,000 samples, and ``reset`` has one of
 3,000 samples.
 
+The chain has no case with BURST_SYMS = 1 or 2. Its testbench makes every
+burst a codeword of the code in one of the decoder's slots, and the smaller
+code has N = 252, so bursts of one and two symbols are run at the
+demodulator's top level alone (``short_bursts``).
+
 Every sample that the demodulator accepts goes in the same cycle to the
 demodulator model, and every frame that the model completes goes through the
 decoder model with the code of its slot. The testbench checks:
@@ -1202,8 +1207,37 @@ seed.
        after them. The second burst's outcome is read from a copy of the
        model and reported, and BURSTS must count the model's bursts of each
        trial.
+   * - ``short_bursts``
+     - Nine bursts of one and two symbols in turn, each 3,000 samples after
+       the one before, noiseless (Ec/N0 above 90 dB), at +10 dB and two at
+       0 dB. BURST_SYMS and CODE_SLOT are written while the burst before
+       runs. Every burst but those at 0 dB must be received, that is, the
+       model must end a payload within 64 samples of its last chip, or of the
+       end of the repetition after it for one symbol. No payload may end
+       elsewhere, and the beats with ``tlast`` must equal the model's bursts.
+   * - ``short_bursts_mixed``
+     - The same checks on nine bursts of one and two symbols, three of them
+       back to back after a burst of two symbols and the others 300 or 600
+       samples after the one before. A listed known issue.
+   * - ``short_bursts_close``
+     - The same checks on nine bursts, six of them back to back after a
+       burst of one symbol, whose extra repetition runs 128 samples into the
+       next preamble. A listed known issue.
 
 Each test has a cycle watchdog that ends it as a failure.
+
+The correlator's unit testbench (``dv/unit/dm/fk_dm_corr_tb.sv``, seed 11 in
+``make test-demod``) ends its stimulus with a sweep of the marker test's
+bounds. Each case is three MARKER repetitions whose on-time chips give set
+correlations with p, the last one sent with the test, and A_q is chosen so
+that v_r lies -2 to +2 from the bound of one inequality while the other two
+hold by at least 300 steps of 2 K_a. Each inequality is swept at K_a = 1, 8
+and 15 and at two magnitudes, the larger with v up to 600,000, which gives
+90 cases. The case's result is taken from the rule of the algorithm chapter
+(section Marker test), the model must give the same, and so must the
+design at c1. A case that passes makes the repetition payload symbol 0, with
+BURST_SYMS 1 and 2 in turn. ``make dm-model-test`` has the same cases for
+each inequality at K_a = 8, one step below, at and one step above its bound.
 
 Results
 ~~~~~~~
@@ -1257,6 +1291,24 @@ Results
        ``long_bursts`` 2.5 s, ``extremes`` 0.6 s, ``late_detect`` 1.0 s,
        ``counter_load`` 0.3 s, ``short_gap`` 0.4 s. The ``late_detect`` of
        this tree runs 250,000 cycles, about 3 s.
+   * - ``make test-demod`` (SEED = 7 at the top level), with the short-burst
+       tests and the bound sweep
+     - The model's self-test gave 41 passed, 0 failed and 1 listed known
+       issue, and every unit testbench passed, the correlator's with 3,042
+       checks. 24 of 24 top-level tests passed, ``short_bursts_mixed`` and
+       ``short_bursts_close`` among them on this seed. ``short_bursts``
+       compared 411 repetitions and symbols, 17 bursts and 13 beats. The
+       target took 9 minutes with the builds.
+   * - ``make test-demod-sweep DEMOD_TB_TESTS="short_bursts
+       short_bursts_mixed short_bursts_close"`` (seeds 1 to 20)
+     - 30 passed, 0 failed, 30 listed known issues. ``short_bursts`` passed
+       on every seed with every burst received, the two at 0 dB included,
+       and compared 8,220 repetitions and symbols, 360 detections (160 of
+       them false) and 260 beats. ``short_bursts_mixed`` failed as a listed
+       known issue on 13 seeds and ``short_bursts_close`` on 17. In all 60
+       runs the design agreed with the model on every record and beat, and
+       every error was a burst lost or a payload that ended at no burst's
+       end.
 
 Two tests found faults of the design, which are fixed and now pass on every
 seed of the sweep. In ``enable_at_end``, a write that set ENABLE in the
@@ -1345,6 +1397,26 @@ was taken 1 to 13 repetitions late on every seed, and one 50 samples after it
 2 to 14 repetitions late on 18 seeds and lost on the other two. The model and the design
 agree on these as well.
 
+In ``short_bursts`` a detection came 124 or 125 samples after the end of every
+burst but the last, as after the bursts of 4 symbols, and failed the signal
+test (seeds 1, 5 and 12 read), and the next burst 3,000 samples later was
+received. A burst that follows one of one or two symbols at once,
+which the interface chapter allows, is lost on some seeds, also when it is
+noiseless, and the same holds in the model. In ``short_bursts_mixed`` the three
+bursts back to back after a burst of two symbols were lost on 6, 5 and 7 of the
+20 seeds, and the burst 600 samples after the last of them on 2, both times
+after that one was lost. In ``short_bursts_close`` the six bursts back to back
+after a burst of one symbol were lost on 6, 2, 2, 7, 5 and 0 seeds, and the two
+bursts 600 samples after a lost one on 2 and 3. The two tests gave 25 and 35
+payloads that ended at no burst's end, each with the beats of a whole burst.
+On seed 1 of ``short_bursts_close`` the noiseless burst 1 followed burst 0,
+whose extra repetition ended at sample 4,908. It was detected at sample 5,033,
+two repetitions into its own preamble, and its payload ended at sample 7,597,
+14 repetitions before the end expected at sample 9,388. The detection that
+followed failed the signal test, and the burst was lost. That the detector's sums and the
+acquisition still held the preamble of the burst before is inferred from the
+samples and has not been traced.
+
 In ``extremes`` the burst was received on every seed at (R, K_det, P, K_a) =
 (13, 1, 1, 1), (63, 15, 15, 15) and (27, 15, 1, 1), and with all gains 0 or
 at their smallest nonzero value. At (41, 1, 15, 15) it was received on 10 of
@@ -1355,6 +1427,23 @@ signal test failed, and the false detection lasted until about sample
 gains the burst was received on 15 seeds, and with the largest proportional
 and smallest integral gains for acquisition and the reverse for tracking on
 18. The model and the design agreed on every seed.
+
+The two faults of design-review row 48 were placed in copies of the design
+in a build folder, one line each, and one of them in a copy of the model. The
+correlator's copy bounds v_r from below by 2 v_(r-2) - A_q alone, without the
+second inequality. The correlator's unit testbench before the sweep passed it
+with 2,412 checks, and with the sweep it failed 54 checks, the marker result,
+the rows and the timing sum of each of the 18 cases in which the second
+inequality decides alone 0 to 2 steps below its bound. The control unit's
+copy leaves ``payload_done`` out of the level that ends the chip path, so a
+burst of one symbol does not end with the repetition after it. The 21 tests
+of the list before ``short_bursts`` passed it, and ``short_bursts`` failed on
+the control checker's ``a_payload_bound`` in its first burst. The model's
+copy drops the second inequality from ``fk_dm_marker_test``. In
+``make dm-model-test`` the marker test on set values passed it, and the case
+of the second inequality alone failed at one step below its bound. Copies of
+the correlator without the first or the third inequality also failed the
+sweep (62 and 54 failed checks).
 
 The counters at 2^32 have no top-level test. They are read-only, reset to
 zero and count only their events, and even at K_det = P = K_a = 1 a false
