@@ -791,14 +791,20 @@ found, with the last row from the synthesis runs on the changed RTL.
        the correlator's unit testbench (killed by ``extremes`` at the top
        level), and a copy that drops the extra repetition after a burst of
        one symbol passed ``make test-demod-top`` (killed by the control
-       unit's testbench). No top-level or chain test runs BURST_SYMS = 1 or
-       2.
+       unit's testbench). No top-level test ran BURST_SYMS = 1 or 2.
      - Minor
-     - Not fixed. A boundary sweep of each inequality in the correlator's
-       testbench, model self-test cases in which one inequality decides
-       alone, and a top-level test of one- and two-symbol bursts are
-       needed. Listed as a known issue.
-     - ``make test-demod`` catches both copies, each through one testbench.
+     - The correlator's testbench sweeps each inequality alone from two
+       steps below to two above its bound (90 cases at K_a = 1, 8 and 15),
+       the model's self-test has a case at each bound, and the top-level
+       test ``short_bursts`` runs bursts of one and two symbols. The chain
+       has no such case, because its bursts are codewords.
+     - ``make test-demod``: the copy without the second inequality fails 54
+       checks of the correlator's sweep, and copies without the first or
+       third fail 62 and 54. ``make test-demod-sweep``, ``short_bursts``:
+       the copy without the extra repetition fails the control checker's
+       payload bound in its first burst. ``make dm-model-test``: a model
+       without the second inequality fails its case one step below the
+       bound.
    * - 49
      - The look-ahead rule takes payload symbol 0 despread by p as zero on
        average, but its correlation with p ranges from -24/64 to +16/64 of
@@ -843,3 +849,18 @@ found, with the last row from the synthesis runs on the changed RTL.
        RTL meet with +1.79 and +1.76 ns at the slow corner. Listed as a
        known issue.
      - ``make synth``, ``make pnr`` (gf32 top and gf64 VN lane).
+   * - 53
+     - A burst that starts right after a burst of one or two symbols (back
+       to back, as the interface allows) is detected two repetitions into
+       its preamble but its payload ends 14 repetitions early, one beat goes
+       out from the wrong repetition, and the next detection fails the
+       signal test, so the burst is lost. Over seeds 1 to 20 this happened
+       at up to 7 of 20 seeds at one position (20 bursts lost of the
+       ``short_bursts_mixed`` runs, 27 of the ``short_bursts_close`` runs),
+       in the model as in the RTL.
+     - Serious
+     - Not fixed. The cause has not been traced. The two tests are listed
+       known issues, and ``short_bursts`` keeps its bursts 3,000 samples
+       apart.
+     - ``make test-demod-sweep``, tests ``short_bursts_mixed`` and
+       ``short_bursts_close``, every record compared with the model.
