@@ -797,16 +797,16 @@ module fk_tb;
     end else if (addr == ADDR_TAU) begin
       tau_reg = pwdata;
       limit_same_cycle += tlast_now;
-    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == SLOT_GEOM)
+    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + SLOTS * SLOT_SPAN && addr % SLOT_SPAN == SLOT_GEOM)
     begin
       slot = (addr - SLOT_BASE) / SLOT_SPAN;
       geom_nb[slot] = int'(pwdata[4:0]);
       geom_mb[slot] = int'(pwdata[10:8]);
-    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == SLOT_RECOVER)
+    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + SLOTS * SLOT_SPAN && addr % SLOT_SPAN == SLOT_RECOVER)
     begin
       slot = (addr - SLOT_BASE) / SLOT_SPAN;
       slot_recover[slot] = int'(pwdata[2:0]);
-    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + 2 * SLOT_SPAN && addr % SLOT_SPAN == SLOT_CTRL)
+    end else if (addr >= SLOT_BASE && addr < SLOT_BASE + SLOTS * SLOT_SPAN && addr % SLOT_SPAN == SLOT_CTRL)
     begin
       slot = (addr - SLOT_BASE) / SLOT_SPAN;
       slot_valid[slot] = pwdata[0];

@@ -135,6 +135,7 @@ package fk_tb_pkg;
   localparam int ADDR_FRAMES_ERR = 'h20;
 
   // code slots, each at SLOT_BASE + slot * SLOT_SPAN
+  localparam int SLOTS = 2;
   localparam int SLOT_BASE = 'h2000;
   localparam int SLOT_SPAN = 'h2000;
   localparam int SLOT_CTRL = 'h0;

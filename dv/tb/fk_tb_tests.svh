@@ -233,9 +233,9 @@ endfunction
 
 // GEOM and VALID only, SHIFT and MULT as they are
 task automatic revalidate_slot(input int slot, input int code);
-  reg_write(slot_addr(slot, 'h4), code_geom(code));
+  reg_write(slot_addr(slot, SLOT_GEOM), code_geom(code));
   slot_next_code[slot] = code;
-  reg_write(slot_addr(slot, 0), 1);
+  reg_write(slot_addr(slot, SLOT_CTRL), 1);
 endtask
 
 // a write that must return PSLVERR and leave the register as it was
@@ -287,7 +287,7 @@ task automatic check_slot_tables(input int slot, input int code, input bit with_
   int mb;
   nb = dv_code_param(code, CODE_NB);
   mb = dv_code_param(code, CODE_MB);
-  if (with_geom) expect_register("GEOM", slot_addr(slot, 'h4), code_geom(code));
+  if (with_geom) expect_register("GEOM", slot_addr(slot, SLOT_GEOM), code_geom(code));
   for (int b = 0; b < mb; b++) begin
     for (int j = 0; j < nb; j++) begin
       expect_register("SHIFT", shift_addr(slot, b, j), dv_code_shift(code, b, j));
@@ -305,7 +305,7 @@ task automatic test_errframes();
   small_code = load_code("small");
   beats = dv_code_param(small_code, CODE_BEATS);
   configure_slot(0, small_code);
-  reg_write(slot_addr(1, 'h4), code_geom(small_code));
+  reg_write(slot_addr(1, SLOT_GEOM), code_geom(small_code));
   src_gap_pct = 10;
   sink_ready_pct = 30;
   send_length(small_code, 0, KIND_CLEAN, 0, beats);
@@ -332,7 +332,7 @@ task automatic test_errframes();
   expect_register("ERROR", ADDR_ERROR, 0);
 
   // error frames behind good frames held by a stalled sink, and the GEOM at reset on slot 1
-  reg_write(slot_addr(1, 'h4), int'(NB_MAX) | (int'(MB_MAX) << 8));
+  reg_write(slot_addr(1, SLOT_GEOM), int'(NB_MAX) | (int'(MB_MAX) << 8));
   sink_ready_pct = 0;
   src_gap_pct = 0;
   send_length(small_code, 0, KIND_CLEAN, 0, beats);
@@ -359,20 +359,20 @@ task automatic test_apb();
   small_code = load_code("small");
   full_code = load_code("full");
   m = dv_code_param(small_code, CODE_MB) * int'(Z);
-  expect_register("RECOVER[0] at reset", slot_addr(0, 'h8), 0);
-  expect_register("RECOVER[1] at reset", slot_addr(1, 'h8), 0);
+  expect_register("RECOVER[0] at reset", slot_addr(0, SLOT_RECOVER), 0);
+  expect_register("RECOVER[1] at reset", slot_addr(1, SLOT_RECOVER), 0);
   configure_slot(0, small_code);
 
   // unmapped addresses
-  expect_unmapped('h24);
-  expect_unmapped('h1ffc);
-  expect_unmapped(slot_addr(0, 'hc));
-  expect_unmapped(slot_addr(1, 'h3fc));
+  expect_unmapped(ADDR_FRAMES_ERR + 4);
+  expect_unmapped(SLOT_BASE - 4);
+  expect_unmapped(slot_addr(0, SLOT_RECOVER + 4));
+  expect_unmapped(slot_addr(1, SLOT_SHIFT - 4));
   expect_unmapped(shift_addr(0, 0, int'(NB_MAX)));
   expect_unmapped(shift_addr(1, 3, 31));
   expect_unmapped(mult_addr(0, int'(NB_MAX * Z)));
   expect_unmapped(mult_addr(1, 1023));
-  expect_unmapped('h6000);
+  expect_unmapped(SLOT_BASE + SLOTS * SLOT_SPAN);
   expect_unmapped('hfffc);
 
   // read-only registers
@@ -387,9 +387,9 @@ task automatic test_apb();
   expect_refused("strobe", ADDR_IMAX, 3, 4'h7);
   expect_refused("strobe", ADDR_TAU, 5, 4'he);
   expect_refused("strobe", ADDR_ERROR, 3, 4'h0);
-  expect_refused("strobe", slot_addr(1, 'h4), code_geom(small_code), 4'hd);
-  expect_refused("strobe", slot_addr(1, 0), 1, 4'hb);
-  expect_refused("strobe", slot_addr(1, 'h8), 1, 4'h7);
+  expect_refused("strobe", slot_addr(1, SLOT_GEOM), code_geom(small_code), 4'hd);
+  expect_refused("strobe", slot_addr(1, SLOT_CTRL), 1, 4'hb);
+  expect_refused("strobe", slot_addr(1, SLOT_RECOVER), 1, 4'h7);
 
   // reserved bits and ranges
   expect_refused("IMAX 0", ADDR_IMAX, 0, 4'hf);
@@ -399,43 +399,43 @@ task automatic test_apb();
   expect_refused("TAU over M max", ADDR_TAU, int'(M_MAX) + 1, 4'hf);
   expect_refused("TAU reserved", ADDR_TAU, 'h8000_0000 | 5, 4'hf);
   expect_refused("ERROR reserved", ADDR_ERROR, 4, 4'hf);
-  expect_refused("GEOM Nb low", slot_addr(1, 'h4), 3 | (int'(MB_MAX) << 8), 4'hf);
-  expect_refused("GEOM Nb high", slot_addr(1, 'h4), (int'(NB_MAX) + 1) | (int'(MB_MAX) << 8), 4'hf);
-  expect_refused("GEOM Mb low", slot_addr(1, 'h4), 4 | ((int'(MB_MIN) - 1) << 8), 4'hf);
-  expect_refused("GEOM Mb 5", slot_addr(1, 'h4), 4 | (5 << 8), 4'hf);
-  expect_refused("GEOM reserved", slot_addr(1, 'h4), 'h1000 | code_geom(small_code), 4'hf);
-  expect_refused("RECOVER bit 3", slot_addr(1, 'h8), 'h8 | 2, 4'hf);
-  expect_refused("RECOVER bit 31", slot_addr(1, 'h8), 'h8000_0000 | 2, 4'hf);
-  expect_register("RECOVER[1] after refused writes", slot_addr(1, 'h8), 0);
-  reg_write(slot_addr(1, 'h8), 7);
-  expect_register("RECOVER[1] written", slot_addr(1, 'h8), 7);
-  reg_write(slot_addr(1, 'h8), 0);
-  expect_register("RECOVER[1] cleared", slot_addr(1, 'h8), 0);
+  expect_refused("GEOM Nb low", slot_addr(1, SLOT_GEOM), 3 | (int'(MB_MAX) << 8), 4'hf);
+  expect_refused("GEOM Nb high", slot_addr(1, SLOT_GEOM), (int'(NB_MAX) + 1) | (int'(MB_MAX) << 8), 4'hf);
+  expect_refused("GEOM Mb low", slot_addr(1, SLOT_GEOM), 4 | ((int'(MB_MIN) - 1) << 8), 4'hf);
+  expect_refused("GEOM Mb 5", slot_addr(1, SLOT_GEOM), 4 | (5 << 8), 4'hf);
+  expect_refused("GEOM reserved", slot_addr(1, SLOT_GEOM), 'h1000 | code_geom(small_code), 4'hf);
+  expect_refused("RECOVER bit 3", slot_addr(1, SLOT_RECOVER), 'h8 | 2, 4'hf);
+  expect_refused("RECOVER bit 31", slot_addr(1, SLOT_RECOVER), 'h8000_0000 | 2, 4'hf);
+  expect_register("RECOVER[1] after refused writes", slot_addr(1, SLOT_RECOVER), 0);
+  reg_write(slot_addr(1, SLOT_RECOVER), 7);
+  expect_register("RECOVER[1] written", slot_addr(1, SLOT_RECOVER), 7);
+  reg_write(slot_addr(1, SLOT_RECOVER), 0);
+  expect_register("RECOVER[1] cleared", slot_addr(1, SLOT_RECOVER), 0);
   reg_write(shift_addr(1, 0, 0), 1);
   reg_write(mult_addr(1, 0), 1);
   expect_refused("SHIFT Z", shift_addr(1, 0, 0), int'(Z), 4'hf);
   expect_refused("SHIFT reserved", shift_addr(1, 0, 0), 'h100, 4'hf);
   expect_refused("MULT 0", mult_addr(1, 0), 0, 4'hf);
   expect_refused("MULT q", mult_addr(1, 0), int'(Q), 4'hf);
-  expect_refused("CTRL bit 8", slot_addr(1, 0), 'h100, 4'hf);
-  expect_refused("CTRL bit 8 and VALID", slot_addr(1, 0), 'h101, 4'hf);
-  expect_refused("CTRL bit 1", slot_addr(1, 0), 'h2, 4'hf);
+  expect_refused("CTRL bit 8", slot_addr(1, SLOT_CTRL), 'h100, 4'hf);
+  expect_refused("CTRL bit 8 and VALID", slot_addr(1, SLOT_CTRL), 'h101, 4'hf);
+  expect_refused("CTRL bit 1", slot_addr(1, SLOT_CTRL), 'h2, 4'hf);
 
   // table writes and VALID while VALID
-  expect_refused("GEOM while VALID", slot_addr(0, 'h4), code_geom(full_code), 4'hf);
-  expect_refused("RECOVER while VALID", slot_addr(0, 'h8), (dv_code_param(small_code,
+  expect_refused("GEOM while VALID", slot_addr(0, SLOT_GEOM), code_geom(full_code), 4'hf);
+  expect_refused("RECOVER while VALID", slot_addr(0, SLOT_RECOVER), (dv_code_param(small_code,
                  CODE_RECOVER) + 1) % 8, 4'hf);
   expect_refused("SHIFT while VALID", shift_addr(0, 1, 1), (dv_code_shift(small_code, 1, 1
                  ) + 1) % int'(Z), 4'hf);
   expect_refused("MULT while VALID", mult_addr(0, 5), (dv_code_mult(small_code, 5
                  ) % (int'(Q) - 1)) + 1, 4'hf);
-  expect_refused("VALID while VALID", slot_addr(0, 0), 1, 4'hf);
+  expect_refused("VALID while VALID", slot_addr(0, SLOT_CTRL), 1, 4'hf);
   check_slot_tables(0, small_code, 1'b1);
   check_registers();
 
   // VALID cleared while idle, tables reloaded, frames decoded
-  reg_write(slot_addr(0, 0), 0);
-  expect_register("CTRL", slot_addr(0, 0), 0);
+  reg_write(slot_addr(0, SLOT_CTRL), 0);
+  expect_register("CTRL", slot_addr(0, SLOT_CTRL), 0);
   configure_slot(0, full_code);
   check_slot_tables(0, full_code, 1'b1);
   send_batch(full_code, 0, KIND_CLEAN, 0, 1);
@@ -443,7 +443,7 @@ task automatic test_apb();
   wait_idle();
 
   // VALID cleared while busy: refusals, frames in flight complete
-  reg_write(slot_addr(0, 0), 0);
+  reg_write(slot_addr(0, SLOT_CTRL), 0);
   configure_slot(0, small_code);
   sink_ready_pct = 0;
   begin
@@ -452,21 +452,21 @@ task automatic test_apb();
     send_batch(small_code, 0, KIND_AWGN, (Q == 32) ? 3500 : 1250, 2);
     while (start_count < base + 2) @(posedge clk);
   end
-  reg_write(slot_addr(0, 0), 0);
-  expect_register("CTRL while busy", slot_addr(0, 0), 'h100);
-  expect_refused("GEOM while busy", slot_addr(0, 'h4), code_geom(full_code), 4'hf);
-  expect_refused("RECOVER while busy", slot_addr(0, 'h8), (dv_code_param(small_code,
+  reg_write(slot_addr(0, SLOT_CTRL), 0);
+  expect_register("CTRL while busy", slot_addr(0, SLOT_CTRL), 'h100);
+  expect_refused("GEOM while busy", slot_addr(0, SLOT_GEOM), code_geom(full_code), 4'hf);
+  expect_refused("RECOVER while busy", slot_addr(0, SLOT_RECOVER), (dv_code_param(small_code,
                  CODE_RECOVER) + 1) % 8, 4'hf);
   expect_refused("SHIFT while busy", shift_addr(0, 0, 0), (dv_code_shift(small_code, 0, 0
                  ) + 1) % int'(Z), 4'hf);
   expect_refused("MULT while busy", mult_addr(0, 0), (dv_code_mult(small_code, 0
                  ) % (int'(Q) - 1)) + 1, 4'hf);
-  expect_refused("VALID while busy", slot_addr(0, 0), 1, 4'hf);
+  expect_refused("VALID while busy", slot_addr(0, SLOT_CTRL), 1, 4'hf);
   send_batch(small_code, 0, KIND_CLEAN, 0, 1);
   repeat (500) @(posedge clk);
   sink_ready_pct = 60;
   wait_idle();
-  expect_register("CTRL after busy", slot_addr(0, 0), 0);
+  expect_register("CTRL after busy", slot_addr(0, SLOT_CTRL), 0);
   check_slot_tables(0, small_code, 1'b1);
 
   // reload with another code, set VALID, decode
@@ -475,11 +475,11 @@ task automatic test_apb();
   wait_idle();
 
   // an offset other than the table's, taken by both the decoder and the model
-  reg_write(slot_addr(0, 0), 0);
-  reg_write(slot_addr(0, 'h8), (dv_code_param(full_code, CODE_RECOVER) + 3) % 8);
-  expect_register("RECOVER[0] rewritten", slot_addr(0, 'h8),
+  reg_write(slot_addr(0, SLOT_CTRL), 0);
+  reg_write(slot_addr(0, SLOT_RECOVER), (dv_code_param(full_code, CODE_RECOVER) + 3) % 8);
+  expect_register("RECOVER[0] rewritten", slot_addr(0, SLOT_RECOVER),
                   (dv_code_param(full_code, CODE_RECOVER) + 3) % 8);
-  reg_write(slot_addr(0, 0), 1);
+  reg_write(slot_addr(0, SLOT_CTRL), 1);
   send_batch(full_code, 0, KIND_AWGN, (Q == 32) ? 4250 : 1500, 2);
   wait_idle();
   check_registers();
@@ -524,7 +524,7 @@ task automatic reset_at_release(input int small_code, input int full_code);
   psel = 1'b1;
   penable = 1'b0;
   pwrite = 1'b1;
-  paddr = APB_ADDR_W'(slot_addr(0, 'h4));
+  paddr = APB_ADDR_W'(slot_addr(0, SLOT_GEOM));
   pwdata = code_geom(small_code);
   pstrb = 4'hf;
   @(posedge clk);
@@ -566,10 +566,10 @@ task automatic reset_at_release(input int small_code, input int full_code);
 endtask
 
 task automatic after_reset_checks(input int small_code);
-  expect_register("CTRL[0] after reset", slot_addr(0, 0), 0);
-  expect_register("CTRL[1] after reset", slot_addr(1, 0), 0);
-  expect_register("GEOM[1] after reset", slot_addr(1, 'h4), int'(NB_MAX) | (int'(MB_MAX) << 8));
-  expect_register("GEOM[0] written at release", slot_addr(0, 'h4), code_geom(small_code));
+  expect_register("CTRL[0] after reset", slot_addr(0, SLOT_CTRL), 0);
+  expect_register("CTRL[1] after reset", slot_addr(1, SLOT_CTRL), 0);
+  expect_register("GEOM[1] after reset", slot_addr(1, SLOT_GEOM), int'(NB_MAX) | (int'(MB_MAX) << 8));
+  expect_register("GEOM[0] written at release", slot_addr(0, SLOT_GEOM), code_geom(small_code));
   expect_register("IMAX after reset", ADDR_IMAX, int'(IMAX_DEFAULT));
   expect_register("TAU after reset", ADDR_TAU, int'(TAU_DEFAULT));
   check_slot_tables(0, small_code, 1'b0);
@@ -1117,7 +1117,7 @@ task automatic busy_frame_at_status(input int code, output tb_frame fr);
   fr = new_frame(code, 0, KIND_CLEAN, 0);
   send(fr);
   while (in_count == base) @(posedge clk);
-  reg_write(slot_addr(0, 0), 0);
+  reg_write(slot_addr(0, SLOT_CTRL), 0);
   step_to_status();
 endtask
 
@@ -1135,41 +1135,41 @@ task automatic test_samecycle();
   sink_ready_pct = 100;
   configure_slot(0, small_code);
   configure_slot(1, small_code);
-  reg_write(slot_addr(1, 0), 0);
+  reg_write(slot_addr(1, SLOT_CTRL), 0);
 
   // CTRL write of 1 with a first beat: the beat sees the slot not VALID
   fr = held_frame(small_code, 1, beats, 0);
   wait_held(fr);
-  transfer_with_beat(fr, 1'b1, slot_addr(1, 0), 1, value, err);
+  transfer_with_beat(fr, 1'b1, slot_addr(1, SLOT_CTRL), 1, value, err);
   wait_idle();
   expect_same_cycle("CTRL 1 with a first beat", fr.t_first);
   expect_response("CTRL 1 with a first beat", err, 1'b0);
   if (!fr.err_slot || fr.err_len) fail("frame with a CTRL write of 1 on its first beat: flags");
-  expect_register("CTRL after 1 with a first beat", slot_addr(1, 0), 1);
+  expect_register("CTRL after 1 with a first beat", slot_addr(1, SLOT_CTRL), 1);
 
   // CTRL write of 0 with a first beat: the beat sees VALID, the frame is decoded
   sink_held = 1'b1;
   sink_pulse_at = -1;
   fr = held_frame(small_code, 1, beats, 0);
   wait_held(fr);
-  transfer_with_beat(fr, 1'b1, slot_addr(1, 0), 0, value, err);
+  transfer_with_beat(fr, 1'b1, slot_addr(1, SLOT_CTRL), 0, value, err);
   expect_same_cycle("CTRL 0 with a first beat", fr.t_first);
   expect_response("CTRL 0 with a first beat", err, 1'b0);
-  expect_register("CTRL while the frame is in", slot_addr(1, 0), 'h100);
+  expect_register("CTRL while the frame is in", slot_addr(1, SLOT_CTRL), 'h100);
   sink_held = 1'b0;
   wait_idle();
   if (!fr.decoded) fail("frame with a CTRL write of 0 on its first beat not decoded");
-  expect_register("CTRL after 0 with a first beat", slot_addr(1, 0), 0);
+  expect_register("CTRL after 0 with a first beat", slot_addr(1, SLOT_CTRL), 0);
 
   // GEOM write with the status beat that ends the busy period: refused, then taken
   busy_frame_at_status(small_code, fr);
-  transfer_with_status(1'b1, slot_addr(0, 'h4), 4 | (int'(MB_MAX) << 8), value, err);
+  transfer_with_status(1'b1, slot_addr(0, SLOT_GEOM), 4 | (int'(MB_MAX) << 8), value, err);
   expect_same_cycle("GEOM with the last status beat", fr.t_status);
   expect_response("GEOM with the last status beat", err, 1'b1);
-  expect_register("GEOM after the refused write", slot_addr(0, 'h4), code_geom(small_code));
-  apb_write(slot_addr(0, 'h4), 4 | (int'(MB_MAX) << 8), err);
+  expect_register("GEOM after the refused write", slot_addr(0, SLOT_GEOM), code_geom(small_code));
+  apb_write(slot_addr(0, SLOT_GEOM), 4 | (int'(MB_MAX) << 8), err);
   expect_response("GEOM after the busy period", err, 1'b0);
-  expect_register("GEOM written after the busy period", slot_addr(0, 'h4),
+  expect_register("GEOM written after the busy period", slot_addr(0, SLOT_GEOM),
                   4 | (int'(MB_MAX) << 8));
   sink_held = 1'b0;
   wait_idle();
@@ -1177,15 +1177,15 @@ task automatic test_samecycle();
   // CTRL write of 1 with the status beat that ends the busy period
   configure_slot(0, small_code);
   busy_frame_at_status(small_code, fr);
-  transfer_with_status(1'b1, slot_addr(0, 0), 1, value, err);
+  transfer_with_status(1'b1, slot_addr(0, SLOT_CTRL), 1, value, err);
   expect_same_cycle("CTRL 1 with the last status beat", fr.t_status);
   expect_response("CTRL 1 with the last status beat", err, 1'b1);
-  expect_register("CTRL after the refused write", slot_addr(0, 0), 0);
-  apb_write(slot_addr(0, 0), 1, err);
+  expect_register("CTRL after the refused write", slot_addr(0, SLOT_CTRL), 0);
+  apb_write(slot_addr(0, SLOT_CTRL), 1, err);
   expect_response("CTRL 1 after the busy period", err, 1'b0);
   sink_held = 1'b0;
   wait_idle();
-  expect_register("CTRL after the busy period", slot_addr(0, 0), 1);
+  expect_register("CTRL after the busy period", slot_addr(0, SLOT_CTRL), 1);
 
   // FRAMES_OUT read with a status beat: the old count
   sink_held = 1'b1;
@@ -1220,7 +1220,7 @@ task automatic test_samecycle();
 
   // ERR_SLOT set with both flags cleared, FRAMES_IN read with a tlast
   reg_write(ADDR_ERROR, 3);
-  reg_write(slot_addr(1, 0), 0);
+  reg_write(slot_addr(1, SLOT_CTRL), 0);
   fr = held_frame(small_code, 1, beats, beats - 1);
   wait_held(fr);
   transfer_with_beat(fr, 1'b1, ADDR_ERROR, 3, value, err);
@@ -1304,8 +1304,8 @@ task automatic test_apbquiet();
     for (int j = 0; j < nb; j++) quiet_shift[0][b][j] = dv_code_shift(small_code, b, j);
   end
   for (int n = 0; n < nb * int'(Z); n++) quiet_mult[0][n] = dv_code_mult(small_code, n);
-  reg_write(slot_addr(1, 'h4), 5 | (int'(MB_MIN) << 8));
-  reg_write(slot_addr(1, 'h8), 6);
+  reg_write(slot_addr(1, SLOT_GEOM), 5 | (int'(MB_MIN) << 8));
+  reg_write(slot_addr(1, SLOT_RECOVER), 6);
   write_limits(5, int'(Z) + 3);
 
   // nonzero counters and both ERROR flags
@@ -1317,7 +1317,7 @@ task automatic test_apbquiet();
   quiet_readback();
 
   // global registers
-  globals = '{'h0, 'h4, ADDR_IMAX, ADDR_TAU, ADDR_ERROR, ADDR_FRAMES_IN, ADDR_FRAMES_OUT,
+  globals = '{ADDR_ID, ADDR_PARAM, ADDR_IMAX, ADDR_TAU, ADDR_ERROR, ADDR_FRAMES_IN, ADDR_FRAMES_OUT,
               ADDR_FRAMES_CONV, ADDR_FRAMES_ERR};
   foreach (globals[i]) begin
     int want;
@@ -1332,8 +1332,8 @@ task automatic test_apbquiet();
     quiet_refused("no strobe", globals[i], data, 4'h0);
     quiet_read("global", globals[i], want, ~data);
   end
-  quiet_refused("RO ID", 'h0, 0, 4'hf);
-  quiet_refused("RO PARAM", 'h4, 0, 4'hf);
+  quiet_refused("RO ID", ADDR_ID, 0, 4'hf);
+  quiet_refused("RO PARAM", ADDR_PARAM, 0, 4'hf);
   quiet_refused("RO FRAMES_IN", ADDR_FRAMES_IN, 0, 4'hf);
   quiet_refused("RO FRAMES_OUT", ADDR_FRAMES_OUT, 0, 4'hf);
   quiet_refused("RO FRAMES_CONV", ADDR_FRAMES_CONV, 0, 4'hf);
@@ -1345,32 +1345,32 @@ task automatic test_apbquiet();
   quiet_refused("TAU over M max", ADDR_TAU, int'(M_MAX) + 1, 4'hf);
   quiet_refused("TAU reserved", ADDR_TAU, 'h1_0000 | 1, 4'hf);
   quiet_refused("ERROR reserved", ADDR_ERROR, 'h7, 4'hf);
-  quiet_refused("unmapped", 'h24, 1, 4'hf);
-  quiet_refused("unmapped", 'h1ffc, 1, 4'hf);
+  quiet_refused("unmapped", ADDR_FRAMES_ERR + 4, 1, 4'hf);
+  quiet_refused("unmapped", SLOT_BASE - 4, 1, 4'hf);
 
   // slot registers: VALID slot 0, slot 1 not VALID
   other = 4 | (int'(MB_MAX) << 8);
-  quiet_read("CTRL[0]", slot_addr(0, 0), 1, 0);
-  quiet_read("CTRL[1]", slot_addr(1, 0), 0, 1);
-  quiet_refused("CTRL[0] 0 strobe low", slot_addr(0, 0), 0, 4'he);
-  quiet_refused("CTRL[0] 1 while VALID", slot_addr(0, 0), 1, 4'hf);
-  quiet_refused("CTRL[0] reserved", slot_addr(0, 0), 'h100, 4'hf);
-  quiet_refused("CTRL[1] 1 strobe low", slot_addr(1, 0), 1, 4'hb);
-  quiet_refused("CTRL[1] reserved", slot_addr(1, 0), 'h3, 4'hf);
-  quiet_refused("CTRL[1] BUSY", slot_addr(1, 0), 'h101, 4'hf);
-  quiet_read("GEOM[0]", slot_addr(0, 'h4), code_geom(small_code), other);
-  quiet_read("GEOM[1]", slot_addr(1, 'h4), 5 | (int'(MB_MIN) << 8), other);
-  quiet_refused("GEOM[0] while VALID", slot_addr(0, 'h4), other, 4'hf);
-  quiet_refused("GEOM[1] strobe low", slot_addr(1, 'h4), other, 4'hd);
-  quiet_refused("GEOM[1] Nb high", slot_addr(1, 'h4), (int'(NB_MAX) + 1) | (int'(MB_MAX) << 8),
+  quiet_read("CTRL[0]", slot_addr(0, SLOT_CTRL), 1, 0);
+  quiet_read("CTRL[1]", slot_addr(1, SLOT_CTRL), 0, 1);
+  quiet_refused("CTRL[0] 0 strobe low", slot_addr(0, SLOT_CTRL), 0, 4'he);
+  quiet_refused("CTRL[0] 1 while VALID", slot_addr(0, SLOT_CTRL), 1, 4'hf);
+  quiet_refused("CTRL[0] reserved", slot_addr(0, SLOT_CTRL), 'h100, 4'hf);
+  quiet_refused("CTRL[1] 1 strobe low", slot_addr(1, SLOT_CTRL), 1, 4'hb);
+  quiet_refused("CTRL[1] reserved", slot_addr(1, SLOT_CTRL), 'h3, 4'hf);
+  quiet_refused("CTRL[1] BUSY", slot_addr(1, SLOT_CTRL), 'h101, 4'hf);
+  quiet_read("GEOM[0]", slot_addr(0, SLOT_GEOM), code_geom(small_code), other);
+  quiet_read("GEOM[1]", slot_addr(1, SLOT_GEOM), 5 | (int'(MB_MIN) << 8), other);
+  quiet_refused("GEOM[0] while VALID", slot_addr(0, SLOT_GEOM), other, 4'hf);
+  quiet_refused("GEOM[1] strobe low", slot_addr(1, SLOT_GEOM), other, 4'hd);
+  quiet_refused("GEOM[1] Nb high", slot_addr(1, SLOT_GEOM), (int'(NB_MAX) + 1) | (int'(MB_MAX) << 8),
                 4'hf);
-  quiet_refused("GEOM[1] reserved", slot_addr(1, 'h4), other | 'h800, 4'hf);
-  quiet_read("RECOVER[0]", slot_addr(0, 'h8), dv_code_param(small_code, CODE_RECOVER), 5);
-  quiet_read("RECOVER[1]", slot_addr(1, 'h8), 6, 1);
-  quiet_refused("RECOVER[0] while VALID", slot_addr(0, 'h8),
+  quiet_refused("GEOM[1] reserved", slot_addr(1, SLOT_GEOM), other | 'h800, 4'hf);
+  quiet_read("RECOVER[0]", slot_addr(0, SLOT_RECOVER), dv_code_param(small_code, CODE_RECOVER), 5);
+  quiet_read("RECOVER[1]", slot_addr(1, SLOT_RECOVER), 6, 1);
+  quiet_refused("RECOVER[0] while VALID", slot_addr(0, SLOT_RECOVER),
                 (dv_code_param(small_code, CODE_RECOVER) + 1) % 8, 4'hf);
-  quiet_refused("RECOVER[1] strobe low", slot_addr(1, 'h8), 1, 4'he);
-  quiet_refused("RECOVER[1] reserved", slot_addr(1, 'h8), 'h10 | 1, 4'hf);
+  quiet_refused("RECOVER[1] strobe low", slot_addr(1, SLOT_RECOVER), 1, 4'he);
+  quiet_refused("RECOVER[1] reserved", slot_addr(1, SLOT_RECOVER), 'h10 | 1, 4'hf);
   for (int slot = 0; slot < 2; slot++) begin
     for (int b = 0; b < 4; b++) begin
       for (int j = 0; j < 32; j++) begin
@@ -1729,14 +1729,14 @@ task automatic test_geomlate();
   small_beats = dv_code_param(small_code, CODE_BEATS);
   full_beats = dv_code_param(full_code, CODE_BEATS);
   configure_slot(0, small_code);
-  reg_write(slot_addr(1, 'h4), code_geom(small_code));
+  reg_write(slot_addr(1, SLOT_GEOM), code_geom(small_code));
   src_gap_pct = 0;
   sink_ready_pct = 60;
 
   // tlast on the first beat's count: ERR_SLOT alone
   fr = held_frame(small_code, 1, small_beats, 3);
   wait_held(fr);
-  reg_write(slot_addr(1, 'h4), code_geom(full_code));
+  reg_write(slot_addr(1, SLOT_GEOM), code_geom(full_code));
   fr.hold_until = cycle;
   wait_idle();
   if (!fr.err_slot || fr.err_len) begin
@@ -1747,7 +1747,7 @@ task automatic test_geomlate();
   // tlast on the new count: ERR_LEN and ERR_SLOT
   fr = held_frame(small_code, 1, small_beats, 3);
   wait_held(fr);
-  reg_write(slot_addr(1, 'h4), code_geom(small_code));
+  reg_write(slot_addr(1, SLOT_GEOM), code_geom(small_code));
   fr.hold_until = cycle;
   wait_idle();
   if (!fr.err_slot || !fr.err_len) begin
@@ -1756,10 +1756,10 @@ task automatic test_geomlate();
   end
 
   // the same with a write before the last beat, and a good frame behind
-  reg_write(slot_addr(1, 'h4), code_geom(full_code));
+  reg_write(slot_addr(1, SLOT_GEOM), code_geom(full_code));
   fr = held_frame(full_code, 1, full_beats, full_beats - 1);
   wait_held(fr);
-  reg_write(slot_addr(1, 'h4), code_geom(small_code));
+  reg_write(slot_addr(1, SLOT_GEOM), code_geom(small_code));
   fr.hold_until = cycle;
   send_batch(small_code, 0, KIND_AWGN, (Q == 32) ? 3500 : 1250, 1);
   wait_idle();
@@ -1767,7 +1767,7 @@ task automatic test_geomlate();
     fail($sformatf("full-length frame: ERR_SLOT %0d ERR_LEN %0d, expected 1 0", fr.err_slot,
                    fr.err_len));
   end
-  expect_register("GEOM[1] at the end", slot_addr(1, 'h4), code_geom(small_code));
+  expect_register("GEOM[1] at the end", slot_addr(1, SLOT_GEOM), code_geom(small_code));
 endtask
 
 // inputs that the decoder ignores: tuser after the first beat, gf32 padding bits, pprot and
@@ -1802,7 +1802,7 @@ task automatic test_ignored();
   wait_sent();
 
   // slot 1 not VALID: ERR_SLOT whatever the later beats say
-  reg_write(slot_addr(1, 0), 0);
+  reg_write(slot_addr(1, SLOT_CTRL), 0);
   fr = new_frame(small_code, 1, KIND_CLEAN, 0);
   send(fr);
   clean_q.push_back(new_frame(full_code, 0, KIND_CLEAN, 0));
@@ -1824,8 +1824,8 @@ task automatic test_ignored();
   reg_write(ADDR_TAU | 2, int'(Z) + 17);
   expect_register("TAU at byte 3", ADDR_TAU | 3, int'(Z) + 17);
   expect_register("ID at byte 2", 'h2, {24'h464b01, VARIANT_CODE});
-  reg_write(slot_addr(1, 'h4) | 1, code_geom(full_code));
-  expect_register("GEOM[1] at byte 2", slot_addr(1, 'h4) | 2, code_geom(full_code));
+  reg_write(slot_addr(1, SLOT_GEOM) | 1, code_geom(full_code));
+  expect_register("GEOM[1] at byte 2", slot_addr(1, SLOT_GEOM) | 2, code_geom(full_code));
   reg_write(shift_addr(1, 2, 3) | 3, 7);
   expect_register("SHIFT[1][2][3]", shift_addr(1, 2, 3), 7);
   for (int i = 0; i < 2; i++) begin
@@ -1921,7 +1921,7 @@ task automatic geom_with_first_beat(input tb_frame fr, input int geom, input int
   @(posedge clk);
   fr.hold_until = cycle + 1 + (delta < 0 ? -delta : 0);
   if (delta > 0) repeat (delta) @(posedge clk);
-  apb_transfer(1'b1, slot_addr(fr.slot, 'h4), geom, 4'hf, unused, err);
+  apb_transfer(1'b1, slot_addr(fr.slot, SLOT_GEOM), geom, 4'hf, unused, err);
   while (in_count == base) @(posedge clk);
   if (apb_last_cycle - fr.t_first != delta) begin
     fail($sformatf("test setup: GEOM access phase in cycle %0d, first beat in cycle %0d",
@@ -1949,7 +1949,7 @@ task automatic test_geomfirst();
     for (int delta = -1; delta <= 1; delta++) begin
       old_code = longer != 0 ? small_code : full_code;
       new_code = longer != 0 ? full_code : small_code;
-      reg_write(slot_addr(1, 'h4), code_geom(old_code));
+      reg_write(slot_addr(1, SLOT_GEOM), code_geom(old_code));
       reg_write(ADDR_ERROR, 3);
       sink_ready_pct = 100;
       fr = held_frame(old_code, 1, dv_code_param(old_code, CODE_BEATS), 0);
@@ -1976,7 +1976,7 @@ task automatic test_geomfirst();
                        next.err_slot, next.err_len));
       end
       expect_register("ERROR after a GEOM write with a first beat", ADDR_ERROR, 2 | want_len);
-      expect_register("GEOM after a write with a first beat", slot_addr(1, 'h4),
+      expect_register("GEOM after a write with a first beat", slot_addr(1, SLOT_GEOM),
                       code_geom(new_code));
     end
   end
@@ -2070,7 +2070,7 @@ task automatic test_unwritten();
   frames_around_unwritten(small_code, full_code, unknown_frames);
 
   // half of the entries written
-  reg_write(slot_addr(1, 0), 0);
+  reg_write(slot_addr(1, SLOT_CTRL), 0);
   for (int b = 0; b < mb; b++) begin
     for (int j = 0; j < nb; j++) begin
       if ((b + j) % 2 == 0) reg_write(shift_addr(1, b, j), dv_code_shift(full_code, b, j));
@@ -2082,7 +2082,7 @@ task automatic test_unwritten();
   read_slot_tables(1, nb, shifts_high, mults_zero);
   $display("RESULT %s half written: %0d shifts at Z or more, %0d multipliers zero", test_name,
            shifts_high, mults_zero);
-  reg_write(slot_addr(1, 0), 1);
+  reg_write(slot_addr(1, SLOT_CTRL), 1);
   frames_around_unwritten(small_code, full_code, unknown_frames);
 
   end_unwritten(small_code, full_code, unknown_frames);
