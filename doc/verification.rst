@@ -1050,9 +1050,10 @@ beat from the model, or none for a stand-in.
    * - ``a_pready_in_access``, ``a_read_error_zero``
      - ``pready`` high in every access phase while the ports are open, and
        ``prdata`` zero with PSLVERR
-   * - ``a_out_valid_held``, ``a_out_data_stable``
+   * - ``u_m_axis.a_valid_held``, ``u_m_axis.a_data_stable``
      - ``m_axis_tvalid`` held until the beat is accepted, with ``tdata``,
-       ``tuser`` and ``tlast`` unchanged
+       ``tuser`` and ``tlast`` unchanged, from ``fk_stream_check``, which
+       the decoder's port checker also places on both of its streams
    * - ``a_beat_not_early``, ``a_beat_latency``
      - A beat first valid in cycle T has T >= T_in + 57, with T_in the
        accept cycle of its sample k_last, and T = T_in + 57 when every

@@ -1,3 +1,4 @@
+rtl/check/fk_stream_check.sv
 rtl/check/fk_seq_check.sv
 rtl/check/fk_ingest_check.sv
 rtl/check/fk_cn_unit_check.sv

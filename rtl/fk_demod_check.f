@@ -1,3 +1,4 @@
+rtl/check/fk_stream_check.sv
 rtl/check/fk_dm_ctrl_check.sv
 rtl/check/fk_dm_front_check.sv
 rtl/check/fk_dm_detect_check.sv

@@ -130,13 +130,18 @@ module fk_demod_check
   assert property (@(posedge clk) psel && penable && pready && pslverr |-> prdata == '0);
 
   // output handshake
-  a_out_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
-  a_out_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axis_tvalid && !m_axis_tready |=>
-                   $stable(m_axis_tdata) && $stable(m_axis_tuser) && $stable(m_axis_tlast));
+  fk_stream_check #(
+      .DATA_W(OUT_W),
+      .PORT  ("fk_demod m_axis")
+  ) u_m_axis (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata (m_axis_tdata),
+      .tuser (m_axis_tuser),
+      .tlast (m_axis_tlast)
+  );
 
 endmodule
 

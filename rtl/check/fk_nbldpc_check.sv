@@ -160,19 +160,31 @@ module fk_nbldpc_check
   a_frames_bound: assert property (@(posedge clk) disable iff (!rst_n) frames <= 3'd3);
 
   // AXI4-Stream handshakes
-  a_in_valid_held: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);
+  fk_stream_check #(
+      .DATA_W(IN_W),
+      .PORT  ("fk_nbldpc s_axis")
+  ) u_s_axis (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tdata (s_axis_tdata),
+      .tuser (s_axis_tuser),
+      .tlast (s_axis_tlast)
+  );
 
-  a_in_data_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && !s_axis_tready |=>
-      $stable(s_axis_tdata) && $stable(s_axis_tuser) && $stable(s_axis_tlast));
-
-  a_out_valid_held: assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
-
-  a_out_data_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=>
-      $stable(m_axis_tdata) && $stable(m_axis_tuser) && $stable(m_axis_tlast));
+  fk_stream_check #(
+      .DATA_W(OUT_W),
+      .PORT  ("fk_nbldpc m_axis")
+  ) u_m_axis (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata (m_axis_tdata),
+      .tuser (m_axis_tuser),
+      .tlast (m_axis_tlast)
+  );
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
