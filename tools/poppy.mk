@@ -37,7 +37,8 @@ GLS_CELLS = $(GLS_LIBS)/sg13g2_stdcell/verilog
 GLS_SRAMS = $(GLS_LIBS)/sg13g2_sram/verilog
 GLS_SYNTH_DIR = $(if $(filter full,$(GLS_SIZE)),$(BUILD)/synth/$(VARIANT),$(BUILD)/synth/reduced/$(VARIANT))
 GLS_CFG_PKG = $(if $(filter full,$(GLS_SIZE)),rtl/cfg/fk_cfg_$(VARIANT)_pkg.sv,$(BUILD)/reduced/$(VARIANT)/fk_cfg_pkg.sv)
-GLS_SOURCES = $(GLS_CFG_PKG) rtl/fk_pkg.sv $(GLS_SYNTH_DIR)/$(TOP).v rtl/check/fk_nbldpc_check.sv \
+GLS_SOURCES = $(GLS_CFG_PKG) rtl/fk_pkg.sv $(GLS_SYNTH_DIR)/$(TOP).v rtl/check/fk_stream_check.sv \
+  rtl/check/fk_nbldpc_check.sv \
   -v $(GLS_CELLS)/sg13g2_udp.v -v $(GLS_CELLS)/sg13g2_stdcell.v \
   -v $(GLS_SRAMS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
   -v $(GLS_SRAMS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v -y $(GLS_SRAMS) +libext+.v \
@@ -146,7 +147,8 @@ GLS_DM_TEST ?= random
 GLS_DM_SEED ?= 7
 GLS_DM_DIR = $(BUILD)/gls/demod
 GLS_DM_NETLIST = $(BUILD)/synth/demod/fk_demod.v
-GLS_DM_SOURCES = rtl/fk_dm_pkg.sv $(GLS_DM_NETLIST) rtl/check/fk_demod_check.sv \
+GLS_DM_SOURCES = rtl/fk_dm_pkg.sv $(GLS_DM_NETLIST) rtl/check/fk_stream_check.sv \
+  rtl/check/fk_demod_check.sv \
   -v $(GLS_CELLS)/sg13g2_udp.v -v $(GLS_CELLS)/sg13g2_stdcell.v \
   -v $(GLS_SRAMS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v -y $(GLS_SRAMS) +libext+.v \
   dv/tb/fk_demod_tb.sv dv/tb/fk_demod_dpi.c
