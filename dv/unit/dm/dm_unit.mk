@@ -50,6 +50,7 @@ DM_NO_SHIM := ctrl
 
 DM_UNIT_PKG := $(DM_UNIT_ROOT)/rtl/fk_dm_pkg.sv
 DM_UNIT_VLT := $(DM_UNIT_ROOT)/lint/verilator.vlt
+DM_UNIT_TB_INCLUDE := $(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_unit_tb.svh
 DM_UNIT_MODEL := $(addprefix $(DM_UNIT_ROOT)/model/,fk_dm_model.c fk_dm_wave.c) \
 	$(wildcard $(DM_UNIT_ROOT)/model/*.h)
 DM_UNIT_PASSED := ^([0-9]+ passed, 0 failed|fk_dm_[a-z]+_tb: PASS(ED)?)$$
@@ -99,11 +100,12 @@ $(call dm_dir,$(1))/dpi.o: $(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_$(or $(DM_SHIM_$(1))
 endif
 
 $(call dm_bin,$(1)): $(call dm_design,$(1),$(call dm_upstream,$(1))) \
-		$(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_$(1)_tb.sv $(call dm_objs,$(1)) $(DM_UNIT_VLT)
+		$(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_$(1)_tb.sv $(DM_UNIT_TB_INCLUDE) $(call dm_objs,$(1)) \
+		$(DM_UNIT_VLT)
 	@mkdir -p $$(@D)
 	$(call dm_get,$(1),VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall \
 		$(call dm_get,$(1),VERILATOR_FLAGS) -j $(call dm_get,$(1),JOBS) --x-assign unique \
-		--x-initial unique --top-module fk_dm_$(1)_tb -Mdir $$(@D) \
+		--x-initial unique --top-module fk_dm_$(1)_tb -Mdir $$(@D) -I$(DM_UNIT_ROOT)/dv/unit/dm \
 		-o $(call dm_get,$(1),BIN) $(if $(call dm_objs,$(1)),-LDFLAGS -lm) $(DM_UNIT_VLT) \
 		$(call dm_design,$(1),$(call dm_upstream,$(1))) $(DM_UNIT_ROOT)/dv/unit/dm/fk_dm_$(1)_tb.sv \
 		$(call dm_objs,$(1))

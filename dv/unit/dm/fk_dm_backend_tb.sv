@@ -168,8 +168,7 @@ module fk_dm_backend_tb;
       .m_axis_tlast      (m_axis_tlast)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "fk_dm_unit_tb.svh"
 
   int passed = 0;
   int failed = 0;

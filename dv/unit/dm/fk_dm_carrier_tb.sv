@@ -4,8 +4,6 @@ module fk_dm_carrier_tb;
 
   localparam int ERROR_PRINTS = 20;
   localparam int WATCHDOG_CYCLES = 4_000_000;
-  localparam int SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
-  localparam int SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
   localparam int BURST_SYMS = 6;
   localparam int FIELDS = 16;
   localparam int F_SAMPLE = 0;
@@ -34,24 +32,6 @@ module fk_dm_carrier_tb;
     input int in_i,
     input int in_q,
     output longint values[FIELDS]
-  );
-  import "DPI-C" function int dm_wave_make(
-    input longint seed,
-    input real ecn0_db,
-    input real freq,
-    input real phase,
-    input real ppm,
-    input real start,
-    input real level,
-    input int noise_only,
-    input int reps,
-    input int symbols,
-    input int count
-  );
-  import "DPI-C" function void dm_wave_sample(
-    input  int k,
-    output int in_i,
-    output int in_q
   );
 
   typedef enum {
@@ -119,10 +99,7 @@ module fk_dm_carrier_tb;
     return gains;
   endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  `include "fk_dm_unit_tb.svh"
 
   function automatic void mismatch(string what);
     errors++;
@@ -237,21 +214,14 @@ module fk_dm_carrier_tb;
   // the model runs on the waveform, and its events are queued for the driver
   task automatic wave_samples(longint wave_seed, real ecn0_db, real freq, real phase, real ppm,
                               real start, real level, int count);
-    int in_i;
-    int in_q;
-    if (dm_wave_make(
-            wave_seed, ecn0_db, freq, phase, ppm, start, level, 0, 32, BURST_SYMS, count
-        ) != count) begin
-      $fatal(1, "fk_dm_carrier_tb: waveform generator failed");
-    end
+    logic signed [SAMPLE_W-1:0] in_i;
+    logic signed [SAMPLE_W-1:0] in_q;
+    wave_generate(wave_seed, ecn0_db, freq, phase, ppm, start, level, 0, 32, BURST_SYMS, count);
     for (int k = 0; k < count; k++) begin
       longint values[FIELDS];
       int flags;
-      dm_wave_sample(k, in_i, in_q);
-      if ((in_i < SAMPLE_MIN) || (in_i > SAMPLE_MAX) || (in_q < SAMPLE_MIN) || (in_q > SAMPLE_MAX)) begin
-        $fatal(1, "fk_dm_carrier_tb: waveform sample %0d out of range", k);
-      end
-      flags = dm_carrier_model_sample(in_i, in_q, values);
+      wave_read(k, in_i, in_q);
+      flags = dm_carrier_model_sample(int'(in_i), int'(in_q), values);
       if ((flags & FLAG_START) != 0) pending.push_back('{ITEM_ACQUIRE, values});
       if ((flags & FLAG_STROBE) != 0) pending.push_back('{ITEM_STROBE, values});
       if ((flags & FLAG_ERROR) != 0) pending.push_back('{ITEM_ERROR, values});
@@ -276,9 +246,7 @@ module fk_dm_carrier_tb;
     decide_all_acquire = '0;
     decide_carrier_error_c33 = '0;
     timing_all_chip_s10 = '0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (4) @(negedge clk);
+    release_reset(4, 4);
 
     dm_carrier_model_restart(BURST_SYMS);
     gap_percent = 0;

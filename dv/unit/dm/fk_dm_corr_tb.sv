@@ -79,8 +79,7 @@ module fk_dm_corr_tb;
       .corr_decide_timing_sum_c23(timing_sum_c23)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "fk_dm_unit_tb.svh"
 
   symbol_t plan[$];
   symbol_t started[$];
@@ -426,9 +425,7 @@ module fk_dm_corr_tb;
     add_burst("burst 6", 1, 15, 4, 3, 1'b0, 1'b0, 15, (1 << AMPLITUDE_W) - 1, '{2, 2, 1}, 1);
     symbols = plan.size();
 
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+    release_reset(3, 2);
     while (plan.size() > 0) begin
       send_symbol(plan.pop_front());
     end

@@ -126,10 +126,7 @@ module fk_dm_ctrl_tb;
       .ctrl_state              (ctrl_state)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  `include "fk_dm_unit_tb.svh"
 
   // watchdog and monitors
   always @(posedge clk) begin
@@ -322,9 +319,7 @@ module fk_dm_ctrl_tb;
   task automatic reset_block();
     rst_n = 1'b0;
     ports_open = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+    release_reset(3, 2);
     ports_open = 1'b1;
     @(negedge clk);
   endtask

@@ -189,8 +189,7 @@ module fk_dm_decide_tb;
       .decide_out_gain           (gain)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "fk_dm_unit_tb.svh"
 
   int passed = 0;
   int failed = 0;

@@ -4,8 +4,6 @@ module fk_dm_detect_tb;
 
   localparam int ERROR_PRINTS = 20;
   localparam int WATCHDOG_CYCLES = 4_000_000;
-  localparam int SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
-  localparam int SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
   localparam int BURST_SYMS = 6;
   localparam int FIELDS = 15;
   localparam int F_SAMPLE = 0;
@@ -37,24 +35,6 @@ module fk_dm_detect_tb;
     input int in_i,
     input int in_q,
     output longint values[FIELDS]
-  );
-  import "DPI-C" function int dm_wave_make(
-    input longint seed,
-    input real ecn0_db,
-    input real freq,
-    input real phase,
-    input real ppm,
-    input real start,
-    input real level,
-    input int noise_only,
-    input int reps,
-    input int symbols,
-    input int count
-  );
-  import "DPI-C" function void dm_wave_sample(
-    input  int k,
-    output int in_i,
-    output int in_q
   );
 
   typedef longint record_t[FIELDS];
@@ -146,10 +126,7 @@ module fk_dm_detect_tb;
   longint crosses_expected[$];
   peak_expect_t peaks_expected[$];
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  `include "fk_dm_unit_tb.svh"
 
   function automatic logic [IN_W-1:0] pack_sample(logic [SAMPLE_W-1:0] in_i,
                                                   logic [SAMPLE_W-1:0] in_q);
@@ -406,18 +383,12 @@ module fk_dm_detect_tb;
 
   task automatic wave_samples(longint wave_seed, real ecn0_db, real freq, real phase, real ppm,
                               real start, real level, int noise_only, int reps, int count);
-    int in_i;
-    int in_q;
-    if (dm_wave_make(
-            wave_seed, ecn0_db, freq, phase, ppm, start, level, noise_only, reps, BURST_SYMS, count
-        ) != count) begin
-      $fatal(1, "fk_dm_detect_tb: waveform generator failed");
-    end
+    logic signed [SAMPLE_W-1:0] in_i;
+    logic signed [SAMPLE_W-1:0] in_q;
+    wave_generate(wave_seed, ecn0_db, freq, phase, ppm, start, level, noise_only, reps,
+                  BURST_SYMS, count);
     for (int k = 0; k < count; k++) begin
-      dm_wave_sample(k, in_i, in_q);
-      if ((in_i < SAMPLE_MIN) || (in_i > SAMPLE_MAX) || (in_q < SAMPLE_MIN) || (in_q > SAMPLE_MAX)) begin
-        $fatal(1, "fk_dm_detect_tb: waveform sample %0d out of range", k);
-      end
+      wave_read(k, in_i, in_q);
       offer(SAMPLE_W'(in_i), SAMPLE_W'(in_q));
     end
   endtask
@@ -438,9 +409,7 @@ module fk_dm_detect_tb;
     thresh = THRESH_W'(THRESH_DEFAULT);
     s_axis_tvalid = 1'b0;
     s_axis_tdata = '0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (4) @(negedge clk);
+    release_reset(4, 4);
 
     // bursts at the default setting, one sample a clock and sparse
     restart(REPS_W'(DET_REPS_DEFAULT), THRESH_W'(THRESH_DEFAULT));

@@ -60,8 +60,7 @@ module fk_dm_out_tb;
       .m_axis_tlast      (m_axis_tlast)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "fk_dm_unit_tb.svh"
 
   int passed = 0;
   int failed = 0;
@@ -394,9 +393,7 @@ module fk_dm_out_tb;
     rows_c7 = '0;
     gain = '0;
     m_axis_tready = 1'b1;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
+    release_reset(3, 1);
     ports_open = 1'b1;
     repeat (2) @(negedge clk);
 
