@@ -79,8 +79,7 @@ module fk_dm_corr_tb;
       .corr_decide_timing_sum_c23(timing_sum_c23)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "fk_dm_unit_tb.svh"
 
   symbol_t plan[$];
   symbol_t started[$];
@@ -551,9 +550,7 @@ module fk_dm_corr_tb;
     end
     symbols = plan.size();
 
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+    release_reset(3, 2);
     while (plan.size() > 0) begin
       send_symbol(plan.pop_front());
     end
