@@ -31,6 +31,11 @@ typedef struct {
   int corners;
   int first;
   int acquire;
+  int follow;
+  double follow_db;
+  int follow_gap;
+  double follow_ecn0;
+  int follow_ecn0_set;
   fk_dm_config_t cfg;
   int verbose;
 } run_t;
@@ -59,6 +64,8 @@ typedef struct {
   double ratio_sum;
   double ratio_sq;
   double ratio_min;
+  long first_reps[FK_DM_PRE_MAX + 4];
+  long stronger_received;
 } tally_t;
 
 static double uniform(uint64_t *key) {
@@ -69,6 +76,8 @@ static double uniform(uint64_t *key) {
 #define RECORDS 128
 #define ENDS 8
 #define ACQUIRE_SYMBOLS 8
+/* longer than the detector's memory of K_det + 5 repetitions at K_det = 15 */
+#define FOLLOW_SYMBOLS 32
 
 typedef struct {
   int state;
@@ -116,6 +125,52 @@ static void log_detection(const run_t *run, const fk_dm_wave_t *wave, const fk_d
   printf("\n");
 }
 
+static int stronger_received(const fk_dm_burst_t *b, double last_chip) {
+  return b->end == FK_DM_END_PAYLOAD && fabs((double)b->end_sample - last_chip) < 64.0;
+}
+
+/* Noise and the stronger burst through the model, from its restart. Returns the first sample
+   after the burst's last chip, where the measured burst's wave takes over. */
+static int64_t feed_stronger(const run_t *run, fk_dm_t *dm, uint64_t key, double ecn0,
+                             double level, int16_t *in_i, int16_t *in_q, tally_t *t,
+                             double *last_chip) {
+  int reps = run->cfg.pre_reps;
+  int data[FOLLOW_SYMBOLS];
+  uint64_t stream = fk_mix64(key ^ 0x3c6ef372fe94f82bULL);
+  for (int j = 0; j < FOLLOW_SYMBOLS; j++) data[j] = (int)(fk_mix64_next(&stream) >> 58);
+
+  fk_dm_wave_t wave;
+  memset(&wave, 0, sizeof(wave));
+  wave.ecn0_db = run->follow_ecn0_set ? run->follow_ecn0 : ecn0;
+  wave.freq = (2.0 * uniform(&stream) - 1.0) * run->freq_max;
+  wave.phase = 2.0 * PI * uniform(&stream);
+  wave.ppm = (2.0 * uniform(&stream) - 1.0) * run->ppm_max;
+  if (run->corners) {
+    wave.freq = wave.freq < 0.0 ? -run->freq_max : run->freq_max;
+    wave.ppm = wave.ppm < 0.0 ? -run->ppm_max : run->ppm_max;
+  }
+  wave.start = run->gap + 2.0 * FK_DM_CHIPS * uniform(&stream);
+  wave.level = level * pow(10.0, run->follow_db / 20.0);
+  wave.reps = reps;
+  wave.symbols = FOLLOW_SYMBOLS;
+  wave.data = data;
+  wave.seed = fk_mix64(stream);
+  int chips = (reps + 2 + FOLLOW_SYMBOLS) * FK_DM_CHIPS;
+  int64_t count = (int64_t)ceil(fk_dm_wave_chip_time(&wave, chips));
+  fk_dm_wave_samples(&wave, count, in_i, in_q);
+  *last_chip = fk_dm_wave_chip_time(&wave, chips - 1);
+
+  /* crossings from the stronger burst's marker on take the measured burst's length */
+  int64_t marker = (int64_t)ceil(fk_dm_wave_chip_time(&wave, reps * FK_DM_CHIPS));
+  for (int64_t m = 0; m < count; m++) {
+    if (m == marker) fk_dm_configure(dm, &run->cfg);
+    if (fk_dm_sample(dm, in_i[m], in_q[m]) & FK_DM_EV_BURST) {
+      t->stronger_received += stronger_received(fk_dm_last_burst(dm), *last_chip);
+    }
+  }
+  return count;
+}
+
 static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
   int n = run->n;
   int *x = malloc(sizeof(int) * FK_N_CAP);
@@ -126,6 +181,15 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
   double ecn0 = fk_dm_wave_ecn0(ebn0, rate);
   int reps = run->cfg.pre_reps;
   int64_t cap = (int64_t)(run->gap + 8 + (reps + 2 + n) * 2 * FK_DM_CHIPS * 1.001) + 2 * run->gap;
+  if (run->follow) {
+    cap += (int64_t)(run->gap + 2 * FK_DM_CHIPS + 8 +
+                     (reps + 2 + FOLLOW_SYMBOLS) * 2 * FK_DM_CHIPS * 1.001) +
+           run->follow_gap;
+  }
+  fk_dm_config_t stronger_cfg = run->cfg;
+  stronger_cfg.burst_syms = FOLLOW_SYMBOLS;
+  double level_high = run->level_high;
+  if (run->follow) level_high /= pow(10.0, run->follow_db / 20.0);
   int16_t *in_i = malloc(sizeof(int16_t) * cap);
   int16_t *in_q = malloc(sizeof(int16_t) * cap);
   fk_dm_t *dm = fk_dm_new(&run->cfg);
@@ -147,17 +211,33 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
       wave.freq = wave.freq < 0.0 ? -run->freq_max : run->freq_max;
       wave.ppm = wave.ppm < 0.0 ? -run->ppm_max : run->ppm_max;
     }
-    wave.start = run->gap + 2.0 * FK_DM_CHIPS * uniform(&key);
-    wave.level = run->level_low * pow(run->level_high / run->level_low, uniform(&key));
+    double timing = uniform(&key);
+    wave.level = run->level_low * pow(level_high / run->level_low, uniform(&key));
     wave.reps = reps;
     wave.symbols = run->acquire ? ACQUIRE_SYMBOLS : n;
     wave.data = x;
     wave.seed = fk_mix64(key);
+
+    /* the stronger burst, when there is one, is fed before the measured burst is made */
+    fk_dm_restart(dm, run->follow ? &stronger_cfg : &run->cfg);
+    int64_t from = 0;
+    double stronger_end = 0.0;
+    fk_dm_counters_t before;
+    if (run->follow) {
+      from = feed_stronger(run, dm, key, ecn0, wave.level, in_i, in_q, t, &stronger_end);
+      wave.start = from + run->follow_gap + timing;
+    } else {
+      wave.start = run->gap + 2.0 * FK_DM_CHIPS * timing;
+    }
+    fk_dm_counters(dm, &before);
+
     /* without a payload, room for a late marker or a timeout on the noise after the burst */
     int span = run->acquire ? 2 * reps + 24 : reps + 2 + n;
     int64_t count = (int64_t)ceil(fk_dm_wave_chip_time(&wave, span * FK_DM_CHIPS)) + run->gap;
     if (count > cap) count = cap;
-    fk_dm_wave_samples(&wave, count, in_i, in_q);
+    fk_dm_wave_t shifted = wave;
+    shifted.start -= from;
+    fk_dm_wave_samples(&shifted, count - from, in_i + from, in_q + from);
 
     /* ideal metrics on the same codeword */
     fk_status_t status;
@@ -170,7 +250,6 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
       t->ideal_errors += wrong != 0;
     }
 
-    fk_dm_restart(dm, &run->cfg);
     int beats = 0;
     int last_seen = 0;
     int marker_bad = 0;
@@ -180,8 +259,18 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     int counts[ENDS] = {0};
     int ends = 0;
     double first_chip = fk_dm_wave_chip_time(&wave, (reps + 2) * FK_DM_CHIPS);
-    for (int64_t m = 0; m < count; m++) {
+    /* A payload begun before the measured burst cannot be the measured burst's, so its
+       symbols and its end are left out. A detection still acquiring can take the burst. */
+    int carried = fk_dm_state(dm) == FK_DM_PAYLOAD;
+    for (int64_t m = from; m < count; m++) {
       int events = fk_dm_sample(dm, in_i[m], in_q[m]);
+      if (carried) {
+        if (events & FK_DM_EV_BURST) {
+          carried = 0;
+          t->stronger_received += stronger_received(fk_dm_last_burst(dm), stronger_end);
+        }
+        continue;
+      }
       if (events & FK_DM_EV_SYMBOL && ends < ENDS) {
         const fk_dm_symbol_t *sym = fk_dm_last_symbol(dm);
         if (!sym->beat && counts[ends] < RECORDS) {
@@ -227,7 +316,7 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
     }
     fk_dm_counters_t counters;
     fk_dm_counters(dm, &counters);
-    t->false_detects += counters.false_detects;
+    t->false_detects += counters.false_detects - before.false_detects;
 
     /* detections on the burst's preamble and marker, against noise before or after it */
     double preamble_end = fk_dm_wave_chip_time(&wave, (reps + 2) * FK_DM_CHIPS);
@@ -249,6 +338,8 @@ static void run_point(const run_t *run, int point, double ebn0, tally_t *t) {
         int rep = (int)floor((chip_at(&wave, peak) - 63.0) / 64.0 + 0.5);
         int room = reps - (run->cfg.pull_reps + run->cfg.amp_reps + 3);
         t->late_detections += rep > room;
+        int bin = rep + 2 < 0 ? 0 : rep + 2;
+        t->first_reps[bin < FK_DM_PRE_MAX + 4 ? bin : FK_DM_PRE_MAX + 3]++;
       }
       on_burst++;
       last_on_burst = e;
@@ -372,7 +463,7 @@ static void usage(void) {
           "             [--seed N] [--freq MAX] [--ppm MAX] [--level LOW:HIGH] [--gap N]\n"
           "             [--thresh N] [--reps R] [--det K] [--pull P] [--amp K]\n"
           "             [--gain INDEX:MANT:SHIFT] [--corners 0|1] [--acquire 0|1]\n"
-          "             [--first BURST] [--verbose 0 to 4]\n"
+          "             [--follow DB:GAP[:ECN0]] [--first BURST] [--verbose 0 to 4]\n"
           "       dmfer --noise SAMPLES [--thresh N] [--seed N]\n");
   exit(2);
 }
@@ -439,6 +530,11 @@ int main(int argc, char **argv) {
       run.first = atoi(val);
     } else if (!strcmp(opt, "--acquire")) {
       run.acquire = atoi(val);
+    } else if (!strcmp(opt, "--follow")) {
+      int fields = sscanf(val, "%lf:%d:%lf", &run.follow_db, &run.follow_gap, &run.follow_ecn0);
+      if (fields < 2 || run.follow_db < 0.0 || run.follow_gap < 0) usage();
+      run.follow = 1;
+      run.follow_ecn0_set = fields == 3;
     } else if (!strcmp(opt, "--corners")) {
       run.corners = atoi(val);
     } else if (!strcmp(opt, "--noise")) {
@@ -455,6 +551,11 @@ int main(int argc, char **argv) {
   }
   if (!path || points < 1 || run.bursts < 1 || run.imax < 1 || run.imax > 15) usage();
   if (run.level_low <= 0.0 || run.level_high < run.level_low || run.gap < 64) usage();
+  double step = pow(10.0, run.follow_db / 20.0);
+  if (run.follow && run.level_high / step < run.level_low) {
+    fprintf(stderr, "dmfer: the level range is narrower than the stronger burst's step\n");
+    return 2;
+  }
   const fk_dm_config_t *cfg = &run.cfg;
   if (cfg->det_reps < 1 || cfg->det_reps > FK_DM_REPS_MAX || cfg->pull_reps < 1 ||
       cfg->pull_reps > FK_DM_REPS_MAX || cfg->amp_reps < 1 || cfg->amp_reps > FK_DM_REPS_MAX ||
@@ -482,6 +583,12 @@ int main(int argc, char **argv) {
   printf("# offsets: frequency %s +-%g of the chip rate, clock %s +-%g ppm, level %g to %g\n",
          run.corners ? "at" : "within", run.freq_max, run.corners ? "at" : "within", run.ppm_max,
          run.level_low, run.level_high);
+  if (run.follow) {
+    printf("# each burst at level %g to %g, %d samples after a burst of %d symbols %g dB stronger",
+           run.level_low, run.level_high / step, run.follow_gap, FOLLOW_SYMBOLS, run.follow_db);
+    if (run.follow_ecn0_set) printf(" at Ec/N0 %g dB", run.follow_ecn0);
+    printf(", no restart between them\n");
+  }
   if (run.acquire) {
     printf("# acquisition only: %d payload symbols, no decoding\n", ACQUIRE_SYMBOLS);
     printf("# %7s %8s %8s %8s %8s %8s %8s %8s %8s\n", "ebn0_db", "ecn0_db", "bursts", "missed",
@@ -520,6 +627,14 @@ int main(int argc, char **argv) {
            " A/sigma below 2.5 %ld, 2.75 %ld, 3.0 %ld\n",
            t.burst_detects, t.burst_signal_fails, t.redetected, t.late_detections,
            t.ratio_below[0], t.ratio_below[1], t.ratio_below[2]);
+    if (run.follow) {
+      printf("#   stronger bursts received %ld; first detections by preamble repetition:",
+             t.stronger_received);
+      for (int r = 0; r < FK_DM_PRE_MAX + 4; r++) {
+        if (t.first_reps[r]) printf(" %d:%ld", r - 2, t.first_reps[r]);
+      }
+      printf("\n");
+    }
     fflush(stdout);
   }
   return 0;
