@@ -744,6 +744,10 @@
         watchdog_cycles = 70_000;
         test_strong(300);
       end
+      "follow": begin
+        watchdog_cycles = 200_000;
+        test_follow();
+      end
       "apb": begin
         watchdog_cycles = 20_000;
         test_apb();
@@ -1393,6 +1397,66 @@
     feed_rest();
     busy_trials();
     strong_trials();
+    finish_test();
+  endtask
+
+  // chip Ec/N0 of Eb/N0 1.6 dB at code rate 0.7569, where the chain reaches FER 1e-2
+  localparam real FOLLOW_ECN0 = -9.89;
+  localparam real FOLLOW_STEP_DB = 10.0;
+
+  // A burst at the operating point 0 to 300 samples after one 10 dB stronger, both at the
+  // same Ec/N0. Every record is compared with the model, and BURSTS must count the model's
+  // bursts of each trial. The burst's outcome is reported, not required, because the
+  // algorithm loses some of these bursts, and one lost by the design and the model alike is
+  // not a failure.
+  task automatic test_follow();
+    int offsets[5] = '{0, 50, 100, 200, 300};
+    int base;
+    int stronger_end;
+    int last_chip;
+    int count;
+    int bursts;
+    int design_bursts;
+    real step;
+    real level;
+    real noise;
+    real ppm;
+    real start;
+    trial_t trial;
+    step = 10.0 ** (FOLLOW_STEP_DB / 20.0);
+    noise = $sqrt(2.0 / (2.0 + 10.0 ** (FOLLOW_ECN0 / 10.0)));
+    configure(16, 0);
+    enable();
+    add_noise(0.0625, 2000);
+    feed_rest();
+    foreach (offsets[t]) begin
+      settle();
+      base = wave_next;
+
+      // both levels within the input range of 1/16 to 1/4
+      level = (1.0 / 16.0) * ((4.0 / step) ** dmt_uniform(0.0, 1.0));
+      add_burst(FOLLOW_ECN0, dmt_uniform(-0.004, 0.004), dmt_uniform(-100.0, 100.0),
+                level * step, 16, 300, 0);
+      stronger_end = dmt_wave_length();
+
+      ppm = dmt_uniform(-100.0, 100.0);
+      start = real'(offsets[t]) + dmt_uniform(0.0, 1.0);
+      count = int'(start) + dmt_burst_samples(int'(regs[4]), 16, ppm) + 40;
+      if (dmt_wave_burst(int'($urandom), FOLLOW_ECN0, dmt_uniform(-0.004, 0.004),
+                         dmt_uniform(0.0, TWO_PI), ppm, start, level, int'(regs[4]), 16,
+                         count) == 0) begin
+        fail("the waveform does not fit the generator's buffer");
+      end
+      start += real'(stronger_end);
+      last_chip = dmt_wave_length() - 40;
+      add_noise(level * noise, 2500);
+
+      trial = preview_trial(base, start, last_chip, stronger_end, -1, 0);
+      play_trial(-1, trial.payload_ends, bursts, design_bursts);
+      $display("RESULT follow: burst at level %.4f %0d samples after one 10 dB stronger %s, %s, %0d detections between them, %0d bursts in the model and %0d in BURSTS",
+               level, offsets[t], repetitions_into(trial.first_cross, start), trial.verdict,
+               trial.between, bursts, design_bursts);
+    end
     finish_test();
   endtask
 
