@@ -596,11 +596,37 @@ Model programs
        against the repetition-sum rule), ``--gain INDEX:MANT:SHIFT``,
        ``--corners 1`` (both offsets at the ends of their ranges),
        ``--acquire 1`` (bursts of 8 payload symbols, each stopped at its first
-       payload beat and not decoded, about 30 times faster), ``--verbose 1``
+       payload beat and not decoded, about 30 times faster),
+       ``--follow DB:GAP`` (a stronger burst before each burst, described
+       below), ``--verbose 1``
        (a log line of every failing burst) or ``--noise SAMPLES`` (noise
        alone at three levels, with the count of samples above several
        thresholds). Missed bursts are split by cause (no detection, signal
        test, marker timeout) and marker errors into early and late.
+
+Without ``--follow`` the model is restarted before every burst, so a burst
+follows noise only. With ``--follow DB:GAP`` each trial restarts the model,
+sends 1,600 to 1,728 samples of noise and a burst of 32 payload symbols whose
+level is DB dB above that of the measured burst, and then the measured burst,
+through the same model with no restart. The stronger burst has the measured
+burst's Ec/N0, or the chip Ec/N0 ECN0 (in dB) with ``--follow DB:GAP:ECN0``,
+and offsets of its own, drawn like those of the measured burst. Its 32
+symbols outlast the detector's memory of K_det + 5 repetitions. The measured
+burst's first chip is placed GAP to GAP + 2 samples after the place of the
+chip that would follow the stronger burst's last, so GAP = 0 gives two bursts
+with no pause. Each burst's samples come from its own waveform, and the pulse
+tails are cut where the two meet. The measured burst's level is drawn
+between the low end of ``--level`` and the high end less DB, so that both
+bursts stay within the input range. BURST_SYMS is 32 for crossings before
+the stronger burst's marker and the code length after it.
+
+The measured burst is counted as in the default mode. A detection that is in
+PAYLOAD when the measured burst's samples begin is left out, because its
+payload started before that burst, while a detection still acquiring can
+take the burst. False detections are counted from that point on. The
+stronger burst's outcome is not counted, and the run adds a line with the
+number of stronger bursts received and the first detections of the measured
+bursts by preamble repetition.
 
 Measured performance
 --------------------
@@ -707,6 +733,105 @@ random and at the worst offsets. On the same bursts the earlier marker test
 took 8, 22, 22, 19 and 14 markers at a wrong repetition and missed 2, 1, 3,
 1 and 2 bursts by its timeout.
 
+Every burst of the runs above follows noise. In the runs below each burst at
+1.6 dB follows a burst 10 dB stronger at random offsets (``--follow``, see
+Model programs). With the same seed, the chain runs and those with
+``--acquire 1`` gave the same missed bursts, marker errors, false detections
+and first detections, so the run of 20,000 bursts was made with
+``--acquire 1`` alone. The first detection is given as the preamble
+repetition, counted from 0, whose last chip is at the peak.
+
+.. list-table:: Bursts after a burst 10 dB stronger, 1.6 dB (``make dmfer EBN0=1.6 FRAMES=n DMFER_SEED=s DMFER_ARGS="--follow 10:GAP"``, and the same with ``--acquire 1``)
+   :header-rows: 1
+
+   * - GAP
+     - Seeds, bursts
+     - Missed, all at the signal test
+     - Marker errors (early, late)
+     - First detection
+     - First detection after repetition 15
+     - FER, chain
+   * - 0
+     - 61, 2,000
+     - 1 = 5e-4
+     - 0
+     - Repetition 10 to 12 in 99 %, 9 to 20
+     - 2
+     - 0.0070
+   * - 500
+     - 62, 2,000
+     - 1 = 5e-4
+     - 0
+     - Repetition 7 or 8 in 98.6 %, 6 to 12
+     - 0
+     - 0.0040
+   * - 1,500
+     - 63, 2,000
+     - 0
+     - 1 (0, 1)
+     - Repetition 3 to 6 in 87 %, 2 to 11
+     - 0
+     - 0.0020
+   * - 0
+     - 64 to 67, 4 x 5,000 (``--acquire 1``)
+     - 11 = 5.5e-4
+     - 6 (4, 2)
+     - Repetition 10 to 12 in 99.2 %, 9 to 21
+     - 16
+     - Not run
+
+No burst was missed for want of a detection or by the marker timeout, and
+the stronger burst was received in 19,991 of the 20,000 trials. At GAP = 0
+the missed-burst rate is within the target of 1e-3, and about seven times
+the rate after noise alone (3 in 40,000 on seeds 31 and 1 above). With 11 misses in 20,000, the rate is below
+9.1e-4 at 95 % confidence, so the margin is small. Each measured burst's
+level lies between 1/16 and 1/4 less 10 dB, so that the stronger burst stays
+within the input range.
+
+.. list-table:: Variants, 1.6 dB (``make dmfer EBN0=1.6 FRAMES=n DMFER_SEED=s DMFER_ARGS="--acquire 1 --follow 10:GAP ..."``)
+   :header-rows: 1
+
+   * - Variant, GAP, seeds, bursts
+     - Missed, all at the signal test
+     - Marker errors (early, late)
+     - First detection
+   * - ``--level 0.0625:0.790569``, the measured burst between 1/16 and 1/4
+       and the stronger one up to 0.79 of full scale, GAP = 0, seed 71,
+       5,000
+     - 4 = 8e-4
+     - 1 (1, 0)
+     - Repetition 10 to 12 in 99.2 %
+   * - ``--follow 10:0:10``, the stronger burst at Ec/N0 +10 dB, seed 72,
+       5,000
+     - 3 = 6e-4
+     - 2 (0, 2)
+     - Repetition 11 or 12 in 99.1 %
+   * - ``--det 4``, K_det = 4, GAP = 0, seed 73, 2,000
+     - 1 = 5e-4
+     - 1 (0, 1)
+     - Repetition 7 or 8 in 96.8 %
+   * - ``--corners 1``, worst offsets for both bursts, GAP = 0, seeds 74
+       to 77, 4 x 5,000
+     - 65 = 3.25e-3
+     - 12 (1, 11)
+     - Repetition 10 to 12 in 97.3 %, 9 to 25, after 15 in 126
+   * - The same, GAP = 500, seed 79, 5,000
+     - 1 = 2e-4
+     - 1 (0, 1)
+     - Repetition 7 or 8 in 97.0 %, after 15 in 2
+   * - The same, GAP = 1,500, seed 78, 5,000
+     - 3 = 6e-4
+     - 2 (2, 0)
+     - Repetition 3 to 7 in 89.8 %, after 15 in 7
+
+At the worst offsets a burst with no pause after one 10 dB stronger is
+missed in 3.25e-3 of trials, which does not meet the target of 1e-3, against
+5.5e-4 after noise alone (seed 32 above). With
+``--verbose 1`` on seed 74, each of its 15 missed bursts was first detected
+at preamble repetition 17 to 25, too late for the marker, and had A / sigma
+of 0.13 to 1.99 at the signal test. The misses at random offsets have not
+been traced.
+
 .. list-table:: Other runs
    :header-rows: 1
 
@@ -763,3 +888,7 @@ Limits
   6 repetitions into its preamble on seeds 1 to 20 of
   ``make test-demod-sweep``, against 2 in ``strong``, where it comes 3,000
   samples after the first.
+  At the operating point a burst with no pause after one 10 dB stronger is
+  first detected at preamble repetition 10 to 12 and missed at the signal
+  test about seven times as often as after noise, and at the worst offsets
+  it is missed in more than 1e-3 of trials (see Measured performance).

@@ -452,8 +452,9 @@ samples plus its random timing after the stretch of the burst before, which
 ends 200 samples after the centre of its last chip. The bursts of a point
 are drawn from SEED and the Eb/N0, so every point has its own, and a seed
 does not give the bursts of ``make dmfer`` with that seed. Unlike that
-program, which restarts the model for every burst after 1,600 samples of
-noise, the test sends its bursts in one stream with no restart.
+program in its default mode, which restarts the model for every burst after
+1,600 samples of noise, the test sends its bursts in one stream with no
+restart.
 
 Every check of the other chain tests applies, and a mismatch on the link or
 at the decoder's output, or the cycle watchdog, fails the test. Missed
@@ -1103,6 +1104,15 @@ seed.
    * - ``strong_step``
      - The same with the second burst 300 samples after the first one's last
        chip. Both must be received.
+   * - ``follow``
+     - Five trials of a burst of 16 symbols at the operating point (Ec/N0
+       -9.89 dB, Eb/N0 1.6 dB), 0, 50, 100, 200 or 300 samples after the last
+       chip of a burst of 16 symbols at the same Ec/N0 and a level 10 dB
+       higher. The weaker burst's level is drawn log-uniform from 1/16 to
+       1/4 less 10 dB, so that both stay within the input range. Its outcome
+       and the preamble repetition of its first detection are read from a copy
+       of the model and reported. BURSTS must count the model's bursts of each
+       trial. A burst lost by the design and the model alike is not a failure.
    * - ``apb``
      - Reset values of every register, unmapped reads and writes, a write to
        every read-only register, each strobe low, each reserved bit of every
@@ -1249,6 +1259,15 @@ Results
        repetitions and symbols, 680 detections (101 of them false) and
        9,264 beats compared. ``strong_step``: 6,093 repetitions and symbols,
        40 detections and 5,040 beats.
+   * - ``make test-demod-top DEMOD_TB_TESTS=follow`` (SEED = 7)
+     - 1 of 1 passed, the lint included and the build apart. 400
+       repetitions and symbols, 10 detections and 160 beats compared in
+       81,925 cycles, no false detection. Every weaker burst was received.
+   * - ``make test-demod-sweep DEMOD_TB_TESTS=follow`` (seeds 1 to 20)
+     - 20 of 20 passed in 45 s with one job. 7,938 repetitions and symbols,
+       200 detections (none false) and 3,200 beats compared. Every one of
+       the 100 weaker bursts was received, with no detection between the two
+       bursts.
    * - The same, tests ``thresh``, ``status_load``, ``long_bursts``,
        ``extremes``, ``late_detect``, ``counter_load`` and ``short_gap``
        (seeds 1 to 20)
@@ -1362,6 +1381,51 @@ detection occupies the block for 642 samples or more (``extremes``), so
 2^32 counts need more than 2.7e12 cycles, most of a year of this testbench
 at about 1e5 cycles a second. The chain with the gf64 decoder has its own
 testbench (see Chain test).
+
+Bursts after a stronger burst
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst that starts soon after a stronger one is detected later, because the
+held energy of the threshold test keeps the stronger burst's energy. In its
+default mode ``make dmfer`` restarts the model before every burst, so it
+measures bursts after noise only. With ``DMFER_ARGS="--follow DB:GAP"`` it
+sends each measured burst GAP samples after a burst DB stronger, through the
+same model with no restart, and counts the measured burst's misses by the
+same causes as the default mode (burst demodulator algorithm chapter,
+section Model programs). The stronger burst's own outcome is not counted.
+The preamble of the measured burst and everything before it are the same
+with and without ``--acquire 1``, and runs of both modes on seeds 61 to 63
+gave the same counts, so the long runs use ``--acquire 1``.
+
+At 1.6 dB, with the stronger burst 10 dB up, runs were made at GAP = 0, 500
+and 1,500 samples with 2,000 bursts each in both modes, and at GAP = 0 with
+20,000 bursts with ``--acquire 1``, at random and at the worst offsets. At
+GAP = 0 the rate of missed bursts is within the target of 1e-3 at random
+offsets, by a small margin, and does not meet it at the worst offsets (burst
+demodulator algorithm chapter, section Measured performance). A chain run of
+20,000 bursts after a stronger burst has not been made.
+
+The test ``follow`` sends the same case through the RTL, five bursts a seed
+at up to 300 samples from the stronger burst, so it shows that the design
+matches the model there and does not measure the rate. In the sweep every
+weaker burst was received. Its first detection, read from the model as the
+repetitions from its first chip to the crossing, was:
+
+.. list-table:: First detection of the weaker burst, ``follow``, seeds 1 to 20
+   :header-rows: 1
+
+   * - Offset from the stronger burst's last chip (samples)
+     - Preamble repetition of the first detection (seeds)
+   * - 0
+     - 11 (1), 12 (11), 13 (8)
+   * - 50
+     - 11 (4), 12 (16)
+   * - 100
+     - 11 (12), 12 (8)
+   * - 200
+     - 10 (9), 11 (11)
+   * - 300
+     - 9 (1), 10 (14), 11 (5)
 
 Coverage
 ~~~~~~~~
