@@ -737,9 +737,11 @@ Every burst of the runs above follows noise. In the runs below each burst at
 1.6 dB follows a burst 10 dB stronger at random offsets (``--follow``, see
 Model programs). With the same seed, the chain runs and those with
 ``--acquire 1`` gave the same missed bursts, marker errors, false detections
-and first detections, so the run of 20,000 bursts was made with
-``--acquire 1`` alone. The first detection is given as the preamble
-repetition, counted from 0, whose last chip is at the peak.
+and first detections. Only the lowest A / sigma differs, because the two
+modes see different samples after the measured burst's marker. In the run of
+20,000 bursts at GAP = 0, the chain was run on seeds 64 to 66 only. The first
+detection is given as the preamble repetition, counted from 0, whose last
+chip is at the peak.
 
 .. list-table:: Bursts after a burst 10 dB stronger, 1.6 dB (``make dmfer EBN0=1.6 FRAMES=n DMFER_SEED=s DMFER_ARGS="--follow 10:GAP"``, and the same with ``--acquire 1``)
    :header-rows: 1
@@ -773,18 +775,19 @@ repetition, counted from 0, whose last chip is at the peak.
      - 0
      - 0.0020
    * - 0
-     - 64 to 67, 4 x 5,000 (``--acquire 1``)
+     - 64 to 67, 4 x 5,000
      - 11 = 5.5e-4
      - 6 (4, 2)
      - Repetition 10 to 12 in 99.2 %, 9 to 21
      - 16
-     - Not run
+     - 0.0049 (seeds 64 to 66)
 
 No burst was missed for want of a detection or by the marker timeout, and
 the stronger burst was received in 19,991 of the 20,000 trials. At GAP = 0
 the missed-burst rate is within the target of 1e-3, and about seven times
-the rate after noise alone (3 in 40,000 on seeds 31 and 1 above). With 11 misses in 20,000, the rate is below
-9.1e-4 at 95 % confidence, so the margin is small. Each measured burst's
+the rate after noise alone (3 in 40,000 on seeds 31 and 1 above). With 11
+misses in 20,000, the rate is below 9.1e-4 at 95 % confidence, so the margin
+is small. Each measured burst's
 level lies between 1/16 and 1/4 less 10 dB, so that the stronger burst stays
 within the input range.
 
