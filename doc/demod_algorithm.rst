@@ -738,8 +738,7 @@ Every burst of the runs above follows noise. In the runs below each burst at
 Model programs). With the same seed, the chain runs and those with
 ``--acquire 1`` gave the same missed bursts, marker errors, false detections
 and first detections. Only the lowest A / sigma differs, because the two
-modes see different samples after the measured burst's marker. In the run of
-20,000 bursts at GAP = 0, the chain was run on seeds 64 to 66 only. The first
+modes see different samples after the measured burst's marker. The first
 detection is given as the preamble repetition, counted from 0, whose last
 chip is at the peak.
 
@@ -780,7 +779,7 @@ chip is at the peak.
      - 6 (4, 2)
      - Repetition 10 to 12 in 99.2 %, 9 to 21
      - 16
-     - 0.0049 (seeds 64 to 66)
+     - 0.0048
 
 No burst was missed for want of a detection or by the marker timeout, and
 the stronger burst was received in 19,991 of the 20,000 trials. At GAP = 0

@@ -1394,7 +1394,7 @@ same model with no restart, and counts the measured burst's misses by the
 same causes as the default mode (burst demodulator algorithm chapter,
 section Model programs). The stronger burst's own outcome is not counted.
 The preamble of the measured burst and everything before it are the same
-with and without ``--acquire 1``, and runs of both modes on seeds 61 to 66
+with and without ``--acquire 1``, and runs of both modes on seeds 61 to 67
 gave the same counts, so the variants use ``--acquire 1`` alone.
 
 At 1.6 dB, with the stronger burst 10 dB up, runs were made at GAP = 0, 500
@@ -1402,10 +1402,9 @@ and 1,500 samples with 2,000 bursts each in both modes, and at GAP = 0 with
 20,000 bursts with ``--acquire 1``, at random and at the worst offsets. At
 GAP = 0 the rate of missed bursts is within the target of 1e-3 at random
 offsets, by a small margin, and does not meet it at the worst offsets (burst
-demodulator algorithm chapter, section Measured performance). The chain
-runs at GAP = 0 and random offsets cover 15,000 of those 20,000 bursts, on
-seeds 64 to 66, with the same counts as the acquisition-only runs. At the
-worst offsets only acquisition-only runs were made.
+demodulator algorithm chapter, section Measured performance). At GAP = 0
+and random offsets the 20,000 bursts were also run through the chain, with
+the same counts. At the worst offsets only acquisition-only runs were made.
 
 The test ``follow`` sends the same case through the RTL, five bursts a seed
 at up to 300 samples from the stronger burst, so it shows that the design
