@@ -761,17 +761,22 @@ found, with the last row from the synthesis runs on the changed RTL.
        testbench: H compared on every sample, 211 tests decided by it.
    * - 46
      - A burst at 1.6 dB that starts right after one 10 dB stronger is
-       first detected 10 to 14 repetitions into its preamble and missed in
-       about 4e-3 of trials (8 of 2,000 in a probe of the model at K_det =
-       8, gap 0; 18 of 1,000 at K_det = 4), against the target of 1e-3.
-       With the energy alone 674 of 1,000 were missed. The ``dmfer`` runs
-       restart the model before every burst, so they measure bursts after
-       noise only.
+       first detected 10 to 12 repetitions into its preamble, because the
+       threshold test's held energy still holds the stronger burst's. The
+       ``dmfer`` runs restarted the model before every burst, so they
+       measured bursts after noise only. An early probe of the model gave
+       about 4e-3 missed, which later runs did not reproduce.
      - Serious
-     - Not fixed. A ``dmfer`` mode with a stronger burst before each burst
-       and a top-level test at the operating point are needed. Listed as a
-       known issue.
-     - None.
+     - ``make dmfer`` takes ``--follow DB:GAP`` (a burst DB stronger before
+       each measured burst, through the same model), and the top-level test
+       ``follow`` runs five such pairs compared with the model. At random
+       offsets 11 of 20,000 bursts are missed (5.5e-4), within the target
+       of 1e-3. At the worst offsets 65 of 20,000 are missed (3.25e-3),
+       first detected 17 to 25 repetitions in, too late for the marker. That
+       miss is not fixed and is listed as a known issue.
+     - ``make dmfer EBN0=1.6 FRAMES=5000 DMFER_SEED=s DMFER_ARGS="--follow
+       10:0"``, seeds 64 to 67, and with ``--acquire 1 --corners 1``, seeds
+       74 to 77. ``make test-demod-sweep``, test ``follow``, seeds 1 to 20.
    * - 47
      - A marker was found at a wrong repetition in 8 to 22 of 20,000 bursts
        (row DM1), because one repetition at a time cannot tell the last
