@@ -24,7 +24,11 @@ module fk_nbldpc_cover
     input logic                               m_axis_tlast,
     input code_slot_t        [           1:0] seq_all_code_slots,
     input frame_start_t                       ingest_seq_start,
-    input layer_desc_t                        seq_pipe_desc_s0
+    input layer_desc_t                        seq_pipe_desc_s0,
+    input layer_desc_t                        pipe_all_desc_s4,
+    input llr_vec_t          [     NB_MAX-1:0] vn_llr_v2c_s4,
+    input logic              [     NB_MAX-1:0] update_write_s8,
+    input llr_vec_t          [     NB_MAX-1:0] update_v2c_s8
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -217,6 +221,41 @@ module fk_nbldpc_cover
     end
   end
 
+  // Q' of 7 bits, clipped toward the check node and added in S8
+  logic lane_clip;
+  logic update_above_clip;
+  logic update_clamp;
+
+  always_comb begin
+    lane_clip = 1'b0;
+    update_above_clip = 1'b0;
+    for (int lane = 0; lane < NB_MAX; lane++) begin
+      for (int x = 0; x < Q; x++) begin
+        lane_clip = lane_clip || (pipe_all_desc_s4.valid && pipe_all_desc_s4.lane_en[lane] &&
+                                  vn_llr_v2c_s4[lane][x] > llr_t'(MSG_MAX));
+        update_above_clip = update_above_clip ||
+            (update_write_s8[lane] && update_v2c_s8[lane][x] > llr_t'(MSG_MAX));
+      end
+    end
+  end
+
+  // The S8 sums are in generate blocks of the update, which a bind cannot pass
+  // as one port, so they are read here by name.
+  logic [NB_MAX-1:0][Q-1:0] sum_clamped;
+
+  for (genvar lane = 0; lane < NB_MAX; lane++) begin : g_sum_lane
+    for (genvar x = 0; x < Q; x++) begin : g_sum_symbol
+      assign sum_clamped[lane][x] = u_llr_update.g_lane[lane].g_sum[x].sum > (LLR_W + 1)'(LLR_MAX);
+    end
+  end
+
+  always_comb begin
+    update_clamp = 1'b0;
+    for (int lane = 0; lane < NB_MAX; lane++) begin
+      update_clamp = update_clamp || (update_write_s8[lane] && |sum_clamped[lane]);
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -304,6 +343,16 @@ module fk_nbldpc_cover
   cover property (apb_read && global_area && global_word == 11'(WORD_FRAMES_ERR) &&
                   status_done && (status.err_len || status.err_slot));
 
+  // Q' above MSG_MAX at the lane output and at the S8 adder, and the S8 clamp
+  c_vn_clip_63 :
+  cover property (lane_clip);
+
+  c_update_q_above_63 :
+  cover property (update_above_clip);
+
+  c_update_clamp :
+  cover property (update_clamp);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
@@ -328,5 +377,9 @@ bind fk_nbldpc fk_nbldpc_cover u_nbldpc_cover (
     .m_axis_tlast      (m_axis_tlast),
     .seq_all_code_slots(seq_all_code_slots),
     .ingest_seq_start  (ingest_seq_start),
-    .seq_pipe_desc_s0  (seq_pipe_desc_s0)
+    .seq_pipe_desc_s0  (seq_pipe_desc_s0),
+    .pipe_all_desc_s4  (pipe_all_desc_s4),
+    .vn_llr_v2c_s4     (vn_llr_v2c_s4),
+    .update_write_s8   (u_llr_update.lane_write_s8),
+    .update_v2c_s8     (u_llr_update.v2c_s8)
 );
