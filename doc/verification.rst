@@ -620,7 +620,9 @@ The cover points of the test plan are ``cover property`` statements in
 ``rtl/check/fk_nbldpc_cover.sv``, ``fk_term_valid_cover.sv`` and
 ``fk_cn_unit_cover.sv``. They observe the ports, the unit interfaces of the
 top level and the ports of the compressor, so that stage changes inside the
-units leave them in place. The hits are read from the coverage data, because
+units leave them in place. The two points of the update's S8 are the
+exception. They read the update's delay line, write enables and sums by
+name. The hits are read from the coverage data, because
 the simulator's ``get_coverage()`` returns zero. ``make coverage``
 prints the hits of each point per build and merged, and fails on a point
 without hits that ``dv/coverage/cover_points.txt`` does not list as a known
@@ -661,6 +663,10 @@ list.
        ``c_read_frames_*_counting``
      - The same-cycle cases of the interface specification, one point for
        each of the four counters.
+   * - ``c_vn_clip_63``, ``c_update_q_above_63``, ``c_update_clamp``
+     - A Q' above 63 at the output of an enabled VN lane, where the check
+       node's input clips it, a written lane whose Q' in S8 has an entry
+       above 63, and an S8 sum above 127, which the write clamps.
 
 A point passes on its hits over both builds. The entries ``c_entry3_c6`` to
 ``c_entry7_c10`` exist in gf64 alone. The report of ``make coverage`` with
@@ -674,6 +680,61 @@ are narrow:
   seed.
 * ``c_read_frames_conv_counting`` and ``c_read_frames_err_counting`` are hit
   once on each build, by the test ``countread``.
+
+Q' of 7 bits
+~~~~~~~~~~~~
+
+The update adds the unclipped 7-bit Q' of each lane, and only the check
+node's input is clipped at 63. A copy of the design that clips Q' at 63 on its
+way to the update as well keeps every bound of the update's checker, because
+Q' and the write are then clipped alike. The two points of S8 and two
+assertions show the 7-bit path in runs without the model. With Q' clipped at 63 the S8
+sum is at most 63 + 47 + 7 = 117, so ``c_update_clamp`` cannot be hit in such
+a copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_q_from_llr`` (``fk_vn_lane_check.sv``)
+     - With L the lane's LLR input in S2, Lmin its least entry and r the
+       bound on the old C2V value (0 in iteration 0, 47 + c after it), every
+       Q'(a) at the lane output lies between min(127, L(a) - Lmin - r) and
+       min(127, L(a) - Lmin + r). In iteration 0 the bounds meet.
+   * - ``a_write_from_lane`` (``fk_llr_update_check.sv``)
+     - Every written L_new(a) lies between Q'(a) and min(127, Q'(a) + 47 +
+       c), with Q' taken from the lane output four cycles before the write.
+
+Both follow from the variable-node step and the C2V recovery of the decoding
+algorithm chapter. ``a_write_range`` states the second with the Q' of the
+update's own delay line, which a clip inside the update changes too.
+
+In the data of ``make test VARIANT=gf32`` with SEED = 11, every one of the 30
+tests hit ``c_vn_clip_63`` and ``c_update_q_above_63``, and every test but
+``lastlayer`` hit ``c_update_clamp`` (110,007, 109,662 and 58,902 hits in
+all). The gf64 hits of the three points were not recorded.
+
+The two assertions were run on two deliberate test bugs, each applied to a
+copy of the design in a build folder and never to the product. Both copies
+ran the 30 gf32 tests with SEED = 11. A test stops at its first failed
+assertion, so the runs to the end raised the simulator's error limit.
+
+.. list-table:: Deliberate test bugs of the 7-bit Q'
+   :header-rows: 1
+
+   * - Copy
+     - Result
+   * - Q' clipped at 63 at the VN lane output (``vn_llr_v2c_s4``)
+     - ``a_q_from_llr`` failed in all 30 tests, in 29 of them before the
+       first mismatch with the model. In ``lastlayer`` the model's mismatch
+       came first, on a layer after iteration 0, where the assertion allows
+       47 + c either way. ``smoke``, run to its end, failed no other
+       assertion. The other tests were not run to their ends.
+   * - Q' clipped at 63 where the update's delay line takes it in S4
+     - ``a_write_from_lane`` failed in all 30 tests, in the cycle of the first
+       mismatch of the write-back with the model. Run to their ends, the 30
+       tests failed no other assertion.
 
 Run time
 --------
