@@ -713,7 +713,11 @@ update's own delay line, which a clip inside the update changes too.
 In the data of ``make test VARIANT=gf32`` with SEED = 11, every one of the 30
 tests hit ``c_vn_clip_63`` and ``c_update_q_above_63``, and every test but
 ``lastlayer`` hit ``c_update_clamp`` (110,007, 109,662 and 58,902 hits in
-all). The gf64 hits of the three points were not recorded.
+all). In the data of ``make test-top VARIANT=gf64`` with SEED = 11, every
+test passed. ``c_vn_clip_63`` was hit by 27 of the 30 tests, all but ``dr4``,
+``geomlate`` and ``lastlayer``, ``c_update_q_above_63`` by 26, not by ``dr1``
+either, and ``c_update_clamp`` by 24, not by ``full8`` and ``tausmall``
+either (43,655, 43,142 and 10,934 hits in all).
 
 The two assertions were run on two deliberate test bugs, each applied to a
 copy of the design in a build folder and never to the product. Both copies
