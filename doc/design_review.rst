@@ -839,11 +839,16 @@ found, with the last row from the synthesis runs on the changed RTL.
        consistently clipped Q'. Only the comparison with the model kills it
        (every gf32 test, and ``runaway`` ends with every decision wrong).
      - Minor
-     - Not changed. A cover point of a Q' above 63 at S8 and of the S8
-       clamp would show that the path is exercised in runs without the
-       model.
-     - ``make test``, test ``runaway`` and every write-back compared with
-       the model.
+     - Cover points of the clip toward the check node, of a Q' above 63 at
+       S8 and of the S8 clamp, and two checkers: the lane's Q' lies within
+       47 + c of L(a) - Lmin of its S2 input (exact in iteration 0), and
+       every write-back lies between the lane's Q' and min(127, Q' + 47 +
+       c). A clip at the lane's output is seen by the first only after
+       iteration 0 where L(a) - Lmin exceeds 63 + 47 + c.
+     - ``make test``, both builds: the three points hit (gf32 in every test,
+       the clamp in all but ``lastlayer``). Copies clipping Q' at 63 at the
+       lane's output and at the update's input failed the new checkers in
+       30 of 30 gf32 tests.
    * - 52
      - ``make synth`` on the RTL with Q' of 7 bits ends 0.02 ns (gf32) and
        0.01 ns (gf64) short of the 1 ns margin for layout, on the CN
