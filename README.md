@@ -465,11 +465,17 @@ Burst demodulator:
   is first detected 4 to 7 repetitions into its preamble rather than 2,
   because the threshold test's held energy still holds the stronger burst's
   (test `late_detect`, 240 bursts at 0 to 2,000 samples, all received). A
-  burst at the operating point right after one 10 dB stronger was missed in
-  about 4e-3 of trials in a probe of the model (8 of 2,000 at K_det = 8, gap
-  0; with the energy alone 674 of 1,000), against the target of 1e-3. No make
-  target measures it: the `dmfer` runs restart the model before each burst
-  (design-review row 46).
+  burst at 1.6 dB right after one 10 dB stronger is first detected 10 to 12
+  repetitions in. At random offsets 11 of 20,000 such bursts were missed
+  (5.5e-4, within the target of 1e-3 but with an upper 95 % bound of 9.1e-4),
+  and at the worst offsets 65 of 20,000 (3.25e-3), which misses the target:
+  those were first detected 17 to 25 repetitions in, too late for the marker,
+  for a reason not yet traced (`make dmfer EBN0=1.6 FRAMES=5000
+  DMFER_ARGS="--acquire 1 --follow 10:0 --corners 1"`, seeds 74 to 77,
+  design-review row 46). The marker is found at a wrong repetition in 12 of
+  those 20,000 bursts. The follow-on mode draws the measured burst's level
+  from 0.0625 to 0.079 of full scale, so that the stronger one stays within
+  1/4, and gives the stronger burst 32 payload symbols.
 - A false detection keeps the block busy for about 2,200 samples until the
   signal test rejects it. A burst whose preamble starts 100 samples after
   such a detection (made on noise at THRESH = 700 in test `late_detect`) is
@@ -480,11 +486,15 @@ Burst demodulator:
   repetition late on all 20 seeds; from 150 samples on it is received (test
   `short_gap`). The model does the same in every case, so these are the
   algorithm's, and they break design-review row DM1 (rows 39 and 40).
-- No top-level or chain test runs BURST_SYMS = 1 or 2, and a copy of the
-  design without the extra repetition after a one-symbol burst passed the
-  top-level tests (the control unit's testbench catches it). A copy without
-  the marker test's second inequality passed the correlator's unit testbench
-  (the top-level test `extremes` catches it). Design-review row 48.
+- A burst that starts right after a burst of one or two symbols, back to
+  back as the interface allows, can be lost: its payload ends 14 repetitions
+  early, one beat goes out from the wrong repetition and the next detection
+  fails the signal test. The model does the same. The tests
+  `short_bursts_mixed` and `short_bursts_close` are listed known issues for
+  it (lost at up to 7 of 20 seeds at one position), and the cause has not
+  been traced (design-review row 53). `short_bursts`, which gates CI, keeps
+  its bursts of one and two symbols 3,000 samples apart. No chain test runs
+  BURST_SYMS = 1 or 2, because the chain's bursts are codewords.
 - The chain figures at 20,000 bursts a point and `make dmrtlfer` come from
   release 1.1, with the marker test of one repetition at a time, the
   threshold test on the energy alone and the decoder's Q' of 6 bits for the
@@ -520,10 +530,13 @@ Burst demodulator:
   `enable_at_end` that read inside the block, are not run on the netlist.
 - Two cover points of the demodulator are listed gaps: ESTIMATE to SEARCH
   and ESTIMATE to IDLE, because the control leaves ESTIMATE before any early
-  end of a burst can act. Four saturations (interpolator output, the
-  detector's rounded correlation, the derotator's output and the lower bound
-  of the carrier frequency word) are hit by no test, and whether they can be
-  reached has not been analysed.
+  end of a burst can act. The clamps of the interpolator output, of the
+  detector's rounded correlation and of the derotator's output cannot act
+  from the block's ports (bounds in the verification plan, section
+  Saturations), so they are excluded from coverage. The derotator's clamp is
+  reached in the carrier unit's testbench. The lower bound of the carrier
+  frequency word is reached by the test `freq_floor`, at a carrier offset of
+  -1/128 of the chip rate, twice what the waveform allows.
 - The formal proofs run at one small size (16 rows, four buffer slots, four
   chips a symbol, bursts of up to six symbols), with the symbol information
   and chip strobes from their harnesses. They prove no liveness of the
@@ -535,11 +548,14 @@ Burst demodulator:
   state: a burst whose first symbol finds the output buffer full emits
   nothing, the output buffer is one two-port 256 x 32 macro holding 16
   beats, and the detector's history takes 16 of its 20 macros.
-- The unit testbenches repeat their clock, reset and waveform set-up from
-  one unit to the next, and the demodulator's port checker repeats the stream
-  handshake properties of the decoder's. These are to be shared. The
-  decoder's tests still write about 99 code slot offsets as numbers, where
-  the testbench package now names them. The two error-rate programs
+- The demodulator's unit testbenches share their clock, reset release and
+  waveform source, but the decision, back-end and front-end testbenches keep
+  their own reset sequences, the timing and carrier testbenches each keep a
+  copy of `gains_from`, and every unit testbench keeps its own watchdog and
+  mismatch helpers. The CN unit's testbench keeps its own clock and reset.
+  Both port checkers share one stream handshake module, but the unit
+  checkers of the output units keep their own copies of the two
+  properties. The two error-rate programs
   (`model/fer.c`, `model/fk_dm_fer.c`) share the parsing of their points and
   the loading of a code, but each keeps its own option loop and point loop,
   because the options they have in common take one line each and the loops
