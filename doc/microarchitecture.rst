@@ -126,8 +126,11 @@ the same way. Both read the slot register itself and no copy travels with the
 descriptor. RECOVER can be written only while its slot is neither VALID nor
 busy, so it holds still from a frame's first beat to its status beat, and
 every layer of the frame sees the value the frame started with. A nonzero
-offset puts an adder, a saturation and a compare with E_L ahead of the
-per-symbol select in S1 and S8.
+offset puts an adder with its saturation and a compare with E_L ahead of the
+per-symbol select in S1 and S8. The compare is made on I_L + c + (63 - E_L)
+and so runs beside the adder. The value outside the entries is formed from the
+stored fields and not from entry L's value, and it is the last input of the
+per-symbol select.
 
 The lane carries Q(a) as L(a) + (MSG_MAX - R_old(a)), which is never negative
 and orders the symbols as Q does. The old message term MSG_MAX - R_old is
