@@ -82,7 +82,8 @@ S0 never stalls. Signal names end in the stage in which they are valid.
      - Work
    * - S0
      - Issue after the scoreboard check. CN store, first-touch and
-       a posteriori read addresses registered at the end of S0.
+       a posteriori read addresses registered at the end of S0, the
+       first-touch bank entry also as a one-hot select.
    * - S1
      - Old message read. Old C2V recovery per lane. First-touch LLRs formed and
        multiplied by h. A posteriori read, registered at the end of S1 with the

@@ -46,6 +46,7 @@ module fk_ingest_bit_store
   logic                      read_code_slot_s1;
   logic         [NB_MAX-1:0] read_lane_en_s1;
   addr_t        [NB_MAX-1:0] read_lane_addr_s1;
+  logic         [NB_MAX-1:0][Z-1:0] read_entry_s1;
 
   bit_llr_vec_t [NB_MAX-1:0] bank_entry_s1;
   llr_vec_t     [NB_MAX-1:0] llr_x_s1;
@@ -155,15 +156,35 @@ module fk_ingest_bit_store
     end
   end
 
+  // The bank entry is selected one-hot from a register loaded with the
+  // address, so that the decode is done in S0 and not ahead of the LLR forming
+  // in S1.
+  always_ff @(posedge clk) begin
+    if (read_valid_s0) begin
+      for (int j = 0; j < NB_MAX; j++) begin
+        for (int c = 0; c < Z; c++) begin
+          read_entry_s1[j][c] <= read_lane_addr_s0[j] == addr_t'(c);
+        end
+      end
+    end
+  end
+
   // LLR forming and multiply by h, S1
   // Address Z is never issued, and it reads zero so that the netlist and the
   // simulation agree on it.
   always_comb begin
     for (int j = 0; j < NB_MAX; j++) begin
-      bank_entry_s1[j] = '0;
+      bit_llr_vec_t [1:0] slot_entry;
+      for (int slot = 0; slot < 2; slot++) begin
+        slot_entry[slot] = '0;
+        for (int c = 0; c < Z; c++) begin
+          slot_entry[slot] = slot_entry[slot]
+              | (bank_q[slot][j][c] & {$bits(bit_llr_vec_t){read_entry_s1[j][c]}});
+        end
+      end
+      bank_entry_s1[j] = slot_entry[read_slot_s1];
       log_h_s1[j] = '0;
       if (read_lane_addr_s1[j] < addr_t'(Z)) begin
-        bank_entry_s1[j] = bank_q[read_slot_s1][j][read_lane_addr_s1[j]];
         log_h_s1[j] = GF_LOG[code_mult[read_code_slot_s1][j][read_lane_addr_s1[j]]];
       end
       llr_x_s1[j] = form_channel_llr(bank_entry_s1[j]);
