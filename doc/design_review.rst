@@ -850,15 +850,26 @@ found, with the last row from the synthesis runs on the changed RTL.
        lane's output and at the update's input failed the new checkers in
        30 of 30 gf32 tests.
    * - 52
-     - ``make synth`` on the RTL with Q' of 7 bits ends 0.02 ns (gf32) and
+     - ``make synth`` on the RTL with Q' of 7 bits ended 0.02 ns (gf32) and
        0.01 ns (gf64) short of the 1 ns margin for layout, on the CN
        store's read into the VN lane's S1 recovery, which the change did not
-       touch. Release 1.1 kept the margin by 0.008 and 0.007 ns.
+       touch. Release 1.1 kept the margin by 0.008 and 0.007 ns. The path
+       held two fan-outs to every symbol in series: entry L's value was
+       selected by the lane compare and then chosen as the rest value for
+       an offset of zero.
      - Minor
-     - Not changed. The layouts of the gf32 top and the gf64 VN lane on this
-       RTL meet with +1.79 and +1.76 ns at the slow corner. Listed as a
-       known issue.
-     - ``make synth``, ``make pnr`` (gf32 top and gf64 VN lane).
+     - The rest value is formed from the stored fields, E_L or the bounded
+       I_L + c, with I_L + c > E_L decided beside the adder as I_L + c +
+       (63 - E_L) > 63, and a hit needs a nonzero stored symbol, so the
+       rest value enters each symbol's select last. On gf32 the input
+       slots' first-touch read selects its bank entry from a one-hot
+       register loaded in S0. No cycle changes. Old and new recovery were
+       found equal for every input by a combinational equivalence check on
+       both builds, outside the make targets.
+     - ``make synth``: +1.020 ns (gf32) and +1.110 ns (gf64) against the
+       clock. ``make test`` (gf32), ``make test-top`` (gf64, tests
+       ``smoke``, ``full8``, ``runaway``, ``offsets``), ``make pnr`` of the
+       gf64 VN lane and ``make gls VARIANT=gf32``.
    * - 53
      - A burst that starts right after a burst of one or two symbols (back
        to back, as the interface allows) is detected two repetitions into
