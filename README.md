@@ -223,21 +223,25 @@ decisions satisfy every check.
 
 | Figure (`make synth`, slow corner, 96 MHz) | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +0.980 ns (release 1.1: +1.008 ns) | +0.990 ns (release 1.1: +1.007 ns) | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.20 ns (VN lane S2, `first_s2` to `total_min_s3`) | -1.55 ns (VN lane S2, `first_s2` to `zref_s3`) | |
-| Critical path after repair | CN store read to the VN lane's S1 recovery (`u_macro/B_DOUT` to `c2v_rest_s2`) | the same path | |
-| Cells (registers), area | 2.17 M (367 k), 35.2 mm² | 3.08 M (565 k), 61.5 mm² | |
-| Run time, peak memory | 8 minutes on 8 threads, 6.5 GB, on a loaded machine | 14 minutes on 8 threads, 9.5 GB, on a loaded machine | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.020 ns (release 1.1: +1.008 ns) | +1.110 ns (release 1.1: +1.007 ns) | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.36 ns (input slots' first-touch read, `read_entry_s1` to `ingest_vn_llr_s2`) | -1.40 ns (CN store read to the VN lane's S1 recovery, `c2v_rest_s2`) | |
+| Critical path after repair | VN lane S2 (`first_s2` to `total_min_s3`) | | |
+| Cells (registers), area | 2.20 M (368 k), 35.5 mm² | 3.08 M (565 k), 61.6 mm² | |
+| Run time, peak memory | 10 minutes on 8 threads, 6.5 GB, on a loaded machine | 13 minutes on 8 threads, 9.8 GB, on a loaded machine | |
 
-These synthesis runs were made on the decoder RTL of this tree, with Q' of 7
-bits for the update. The synthesis constraints hold 1 ns of the period back
-as setup uncertainty, so that a path that meets there keeps that much for
-layout. The tool spends any slack beyond that margin on area. On this RTL
-both builds end 0.02 ns (gf32) and 0.01 ns (gf64) short of the margin, on
-the CN store's read into the VN lane's S1 recovery, which the change did not
-touch, and on gf32 also on the first-touch read of the input slots (-0.011
-ns). The change adds about 4 k (gf32) and 5 k (gf64) registers. On gf64 the
-APB read of the code slot tables is next, at +0.21 ns.
+These synthesis runs were made on the decoder RTL of this tree. The
+synthesis constraints hold 1 ns of the period back as setup uncertainty, so
+that a path that meets there keeps that much for layout. The tool spends any
+slack beyond that margin on area. With Q' of 7 bits for the update both
+builds had ended 0.02 ns (gf32) and 0.01 ns (gf64) short of the margin, on
+the CN store's read into the VN lane's S1 recovery. That recovery now forms
+its rest value from the stored fields rather than from entry L's selected
+value, and on gf32 the input slots' first-touch read selects its bank entry
+from a one-hot register loaded a stage earlier (929 registers), with no
+cycle changed (design-review row 52). The gf32 margin is thin: the next
+paths are the VN lane's S2 and the input slots' multiplier read at +0.02 ns
+with the margin held back, and the APB read of the code slot tables is at
++0.07 ns.
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
@@ -252,18 +256,18 @@ so their run times are upper figures.
 
 | Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | gf64 VN lane `fk_vn_lane` | gf64 CN unit `fk_cn_unit`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- | --- | --- |
-| Cells (registers), SRAM macros | 342 k (52 k), 4 x 2P 256x32 | 49 k (2.8 k), 48 x 1P 64x64 | 30 k (1.75 k), none | 64 k (3.5 k), none | |
-| Cell area, of which macros; die | 5.50 mm², 0.39 mm²; 3.13 x 3.13 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.34 mm²; 0.79 x 0.79 mm | 0.76 mm²; 1.19 x 1.19 mm | |
+| Cells (registers), SRAM macros | 342 k (52 k), 4 x 2P 256x32 | 49 k (2.8 k), 48 x 1P 64x64 | 31 k (1.75 k), none | 64 k (3.5 k), none | |
+| Cell area, of which macros; die | 5.50 mm², 0.39 mm²; 3.13 x 3.13 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.35 mm²; 0.80 x 0.80 mm | 0.76 mm²; 1.19 x 1.19 mm | |
 | Unrouted nets, router violations | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.79 / +3.45 ns | +0.77 / +2.74 ns | +1.76 / +5.07 ns | +2.20 / +3.44 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.27 / +0.13 ns | +0.29 / +0.13 ns | +0.35 / +0.17 ns | +0.32 / +0.16 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +4.90 / +0.98, +8.15 / +0.39 ns | +1.58 / +1.23, +5.00 / +0.70 ns | +7.38 / +0.38, +7.35 / +0.43 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
+| Worst setup slack, slow / fast | +1.79 / +3.45 ns | +0.77 / +2.74 ns | +1.71 / +5.03 ns | +2.20 / +3.44 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.27 / +0.13 ns | +0.29 / +0.13 ns | +0.34 / +0.17 ns | +0.32 / +0.16 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +4.90 / +0.98, +8.15 / +0.39 ns | +1.58 / +1.23, +5.00 / +0.70 ns | +7.43 / +0.33, +7.37 / +0.41 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
 | Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, 4 macros at their pins | proved, 15,160 compare points, 48 macros at their pins | proved, 838 compare points | proved, 234 compare points | proved |
-| Flow run time, largest step's memory | 38 minutes, 3.0 GB | 14 minutes, 1.6 GB | 4 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
+| Flow run time, largest step's memory | 38 minutes, 3.0 GB | 14 minutes, 1.6 GB | 3 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
 
-| Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.17 M cells) | gf64, full netlist (3.08 M cells) | Target |
+| Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.20 M cells) | gf64, full netlist (3.08 M cells) | Target |
 | --- | --- | --- | --- |
-| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles; compile 64 s in 4.4 GB, run 63 s, on a loaded machine | passed, 7,256 cycles, 224 s with a 61 s compile on a loaded machine, 6.3 GB | one top-level test |
+| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles; compile 48 s in 4.4 GB, run 72 s with the compile in 3.4 GB, on a loaded machine | passed, 7,256 cycles, 224 s with a 61 s compile on a loaded machine, 6.3 GB | one top-level test |
 | Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | 5 edges in reset and 4 after release, all known | all known |
 
 | Figure | gf32 | gf64 | Target |
@@ -363,20 +367,18 @@ Decoder:
   of 1 the decoder leaves 1 of the 1,008 decisions wrong, where offset 0
   decodes the burst. The chain FER at 1.4 dB is several percent, so one
   burst that fails there is expected.
-- With Q' of 7 bits for the update, `make synth` ends 0.02 ns (gf32) and
-  0.01 ns (gf64) short of the 1 ns margin held back for layout (0.980 and
-  0.990 ns against the clock), on the CN store's read into the VN lane's S1
-  recovery, which the change did not touch (design-review row 52). This is
-  one synthesis run on this RTL. The layouts of the gf32 top and the gf64 VN
-  lane on it meet with +1.79 and +1.76 ns. Because the synthesis tool trades
-  the slack beyond the margin for area, `make synth` does not show how much
-  more the logic could give. The APB read of the code slot tables
-  (`paddr` to `table_rdata_q`, a port path) moves with changes that do not
-  touch it: on gf64 +0.18, -0.28 (an intermediate state), +0.08, +0.32 and
-  now +0.21 ns with the margin held back.
-- Before the tool's repair the netlists miss by 2.20 ns (gf32) and 1.55 ns
-  (gf64), both on the VN lane's S2. These are logic paths, not pure fan-out
-  nets.
+- `make synth` keeps the 1 ns margin for layout by 0.02 ns on gf32 and
+  0.11 ns on gf64, from one synthesis run each on this RTL. Because the
+  synthesis tool trades the slack beyond the margin for area, a later run or
+  a change elsewhere can land the other side of it. The APB read of the code
+  slot tables (`paddr` to `table_rdata_q`, a port path) moves with changes
+  that do not touch it: on gf64 +0.18, -0.28 (an intermediate state), +0.08,
+  +0.32 and +0.21 ns, and on gf32 from +0.30 to +0.07 ns with this RTL's
+  change, with the margin held back.
+- Before the tool's repair the netlists miss by 2.36 ns (gf32, the input
+  slots' first-touch read, whose one-hot select registers drive about 60
+  loads each before repair) and 1.40 ns (gf64, the CN store's read into the
+  VN lane's S1 recovery). These are logic paths, not pure fan-out nets.
 - The test `offsets` interleaves frames of two slots at different nonzero
   offsets. On this tree's RTL it was run on gf64 (seeds 1 to 5 and 11); on
   gf32 only against the model and RTL before Q' of 7 bits for the update
