@@ -885,3 +885,24 @@ found, with the last row from the synthesis runs on the changed RTL.
        apart.
      - ``make test-demod-sweep``, tests ``short_bursts_mixed`` and
        ``short_bursts_close``, every record compared with the model.
+   * - 54
+     - Review of the timing change of row 52. The old and new recovery
+       agree on every two-valued input (a combinational miter proved equal
+       at both builds' parameters, and copies with a planted difference
+       were found different), but with X on some inputs they spread X
+       differently, so a run from X can differ between them. The input
+       slots' one-hot register is loaded under the same enable as the
+       address register, so it always holds the one-hot of the address
+       that S1 uses, and an address of Z or more selects nothing and reads
+       zero as before. A k-induction over a miter of old and new bit store
+       passed at the formal size (Z = 5, four lanes) and was stopped
+       undecided at the gf32 size after 13 minutes. The proof assumes a
+       reset in the first cycle, as the block requires.
+     - Minor
+     - No change. The rewrite of I_L + c > E_L as I_L + c + (63 - E_L) >
+       63 takes 63 - E_L as the inverse of E_L, which holds because the
+       package defines MSG_MAX as 2^MSG_W - 1. The one-hot select adds 929
+       registers on gf32 and 0.29 mm² (README, synthesis table).
+     - ``make gls`` on both builds from X (``smoke`` passed), ``make test``
+       (gf32) and ``make test-top`` (gf64). The miters were run outside the
+       make targets and are not part of the project.
