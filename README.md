@@ -267,7 +267,7 @@ so their run times are upper figures.
 
 | Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.20 M cells) | gf64, full netlist (3.08 M cells) | Target |
 | --- | --- | --- | --- |
-| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles; compile 48 s in 4.4 GB, run 72 s with the compile in 3.4 GB, on a loaded machine | passed, 7,256 cycles, 224 s with a 61 s compile on a loaded machine, 6.3 GB | one top-level test |
+| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles; compile 48 s in 4.4 GB, run 72 s with the compile in 3.4 GB, on a loaded machine | passed, 7,256 cycles; compile 62 s in 6.3 GB, run 98 s with the compile in 4.6 GB, on a loaded machine | one top-level test |
 | Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | 5 edges in reset and 4 after release, all known | all known |
 
 | Figure | gf32 | gf64 | Target |
