@@ -306,6 +306,7 @@ minutes, and `make formal` passed on the final tree.
 | Chain on the model of this tree, 2,000 bursts a point (`make dmfer EBN0=x FRAMES=2000 DMFER_SEED=61`, x = 1.4, 1.5 and 1.6) | FER 7.65e-2, 1.30e-2 and 4.0e-3; FER 1e-2 at 1.52 dB against 1.29 dB for the decoder on ideal metrics, a loss of 0.23 dB; 2 bursts missed a point | loss of 1.0 dB or less at 20,000 bursts a point (not run at that count on this tree) |
 | Chain in RTL on noisy bursts at random offsets, six bursts a point (`make dmrtlfer`, SEED = 11, release 1.1) | 1.4 / 1.6 / 1.8 dB: 0 missed, 1 / 1 / 0 frame errors, 0 mismatches against either model, 7.00 / 4.67 / 3.50 iterations a frame, worst latency 2,151 / 2,151 / 1,214 cycles | |
 | Missed bursts at 1.6 dB, 20,000 bursts (`make dmfer EBN0=1.6 FRAMES=20000 DMFER_SEED=31 DMFER_ARGS="--acquire 1"`, and seed 32 with `--corners 1`) | 1e-4 at random offsets, 5.5e-4 at the worst offsets, none by the marker timeout | at most 1e-3 |
+| Missed bursts at 1.6 dB right after a burst 10 dB stronger, 20,000 bursts in four runs of 5,000 (`make dmfer EBN0=1.6 FRAMES=5000 DMFER_SEED=s DMFER_ARGS="--follow 10:0"`, seeds 64 to 67, and `DMFER_ARGS="--acquire 1 --follow 10:0 --corners 1"`, seeds 74 to 77) | 5.5e-4 at random offsets (chain FER 4.8e-3), 3.25e-3 at the worst offsets, all at the signal test; marker at a wrong repetition in 6 and 12 bursts | at most 1e-3 |
 | Marker at a wrong repetition, 20,000 bursts, the same runs, 1.4 dB with seed 33, and 1.4 and 1.6 dB with seed 1 | 0, 6, 4, 3 and 4 bursts (release 1.1: 8, 22, 22, 19 and 14) | none (design-review row DM1) |
 | False detections, noise alone at the default threshold (`make dmfer DMFER_SEED=2 DMFER_ARGS="--noise 200000000"`, with the held energy) | none in 6e8 samples (release 1.1: 1, no beat) | at most 1 in 1e7 |
 | Formal proofs of the output buffer and the burst control (`make formal`) | complete proofs by k-induction at one small size | |
