@@ -639,11 +639,6 @@ missed-burst and marker counts at the worst offsets come from runs with
 ``--acquire 1`` at 20,000 bursts, in which detection, the signal test and
 the marker test see the same samples as in a chain run of the same seed.
 
-The chain runs were made with the earlier marker test, which found the marker
-at r when Re c(0) < 0 at r and r - 1, and have not been made again with the
-present one. Their missed and marker-error columns count that test's
-outcomes, and their FERs include its marker errors, about 1 in 2,000 bursts.
-
 .. list-table:: Chain runs, random offsets, 20,000 bursts a point (``make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s``)
    :header-rows: 1
 
@@ -655,40 +650,41 @@ outcomes, and their FERs include its marker errors, about 1 in 2,000 bursts.
      - Marker errors
      - Symbol error rate
      - Mean A / sigma
-   * - 1.5 dB
-     - 49 to 52
-     - 0.0438
-     - 0.0031
+   * - 1.4 dB
+     - 73, 76, 79, 82
+     - 0.0692
+     - 0.0007
+     - 11
      - 6
-     - 10
+     - 0.149
+     - 3.43
+   * - 1.5 dB
+     - 71, 74, 77, 80
+     - 0.0138
+     - 0.00015
+     - 5
+     - 5
      - 0.140
      - 3.47
    * - 1.6 dB
-     - 41 to 44
-     - 0.00975
-     - 0.0006
-     - 3
-     - 8
-     - 0.132
-     - 3.51
-   * - 1.7 dB
-     - 45 to 48
-     - 0.00325
+     - 72, 75, 78, 81
+     - 0.00355
      - 0.00005
-     - 3
-     - 11
-     - 0.124
-     - 3.56
+     - 5
+     - 2
+     - 0.131
+     - 3.51
 
 Interpolated on the logarithm of the FER, the chain reaches FER 1e-2 at
-1.60 dB. The decoder on ideal metrics reaches it at 1.43 dB
-(``make fer VARIANT=gf64``, 20,000 frames a point), so the loss is 0.17 dB
-against the target of 1.0 dB. At the worst offsets
+1.52 dB. The decoder on ideal metrics reaches it at 1.29 dB
+(``make fer VARIANT=gf64``, 20,000 frames a point, with the code's recovery
+offset of 1), so the loss is 0.23 dB against the target of 1.0 dB. Every
+missed burst failed the signal test. At the worst offsets
 (``make dmfer EBN0=1.6 FRAMES=3000 DMFER_SEED=21 DMFER_ARGS="--corners 1"``)
-the chain FER at 1.6 dB is 0.0157 against 0.00067, with 4 bursts missed and
-5 marker errors. These chain runs were made with the threshold test on E_n
-alone, the marker test of one repetition at a time and the decoder's Q' of
-6 bits for the update, and have not been repeated at 20,000 bursts a point.
+the chain FER at 1.6 dB was 0.0157 against 0.00067, with 4 bursts missed and
+5 marker errors, in a run made with the threshold test on E_n alone, the
+marker test of one repetition at a time and the decoder's Q' of 6 bits for
+the update, which has not been repeated.
 The acquisition runs below were made with the design of this chapter, and the
 noise run with H_n.
 

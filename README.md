@@ -303,7 +303,7 @@ minutes, and `make formal` passed on the final tree.
 | Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 128,015 such beats, none early | 57 cycles, the specification's |
 | Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,081 cycles | |
 | Chain on the model of release 1.1, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 49 to 52 at 1.5 dB, 41 to 44 at 1.6 dB, 45 to 48 at 1.7 dB) | FER 4.38e-2, 9.75e-3 and 3.25e-3; FER 1e-2 at 1.60 dB against 1.43 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`), a loss of 0.17 dB; 6, 3 and 3 bursts missed | loss of 1.0 dB or less at 20,000 bursts a point |
-| Chain on the model of this tree, 2,000 bursts a point (`make dmfer EBN0=x FRAMES=2000 DMFER_SEED=61`, x = 1.4, 1.5 and 1.6) | FER 7.65e-2, 1.30e-2 and 4.0e-3; FER 1e-2 at 1.52 dB against 1.29 dB for the decoder on ideal metrics, a loss of 0.23 dB; 2 bursts missed a point | loss of 1.0 dB or less at 20,000 bursts a point (not run at that count on this tree) |
+| Chain on the model of this tree, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 73, 76, 79 and 82 at 1.4 dB, 71, 74, 77 and 80 at 1.5 dB, 72, 75, 78 and 81 at 1.6 dB) | FER 6.92e-2, 1.38e-2 and 3.55e-3; FER 1e-2 at 1.52 dB against 1.29 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`, offset 1), a loss of 0.23 dB; 11, 5 and 5 bursts missed, all at the signal test; marker at a wrong repetition in 6, 5 and 2 bursts | loss of 1.0 dB or less at 20,000 bursts a point |
 | Chain in RTL on noisy bursts at random offsets, six bursts a point (`make dmrtlfer`, SEED = 11, release 1.1) | 1.4 / 1.6 / 1.8 dB: 0 missed, 1 / 1 / 0 frame errors, 0 mismatches against either model, 7.00 / 4.67 / 3.50 iterations a frame, worst latency 2,151 / 2,151 / 1,214 cycles | |
 | Missed bursts at 1.6 dB, 20,000 bursts (`make dmfer EBN0=1.6 FRAMES=20000 DMFER_SEED=31 DMFER_ARGS="--acquire 1"`, and seed 32 with `--corners 1`) | 1e-4 at random offsets, 5.5e-4 at the worst offsets, none by the marker timeout | at most 1e-3 |
 | Missed bursts at 1.6 dB right after a burst 10 dB stronger, 20,000 bursts in four runs of 5,000 (`make dmfer EBN0=1.6 FRAMES=5000 DMFER_SEED=s DMFER_ARGS="--follow 10:0"`, seeds 64 to 67, and `DMFER_ARGS="--acquire 1 --follow 10:0 --corners 1"`, seeds 74 to 77) | 5.5e-4 at random offsets (chain FER 4.8e-3), 3.25e-3 at the worst offsets, all at the signal test; marker at a wrong repetition in 6 and 12 bursts | at most 1e-3 |
@@ -498,10 +498,9 @@ Burst demodulator:
   been traced (design-review row 53). `short_bursts`, which gates CI, keeps
   its bursts of one and two symbols 3,000 samples apart. No chain test runs
   BURST_SYMS = 1 or 2, because the chain's bursts are codewords.
-- The chain figures at 20,000 bursts a point and `make dmrtlfer` come from
-  release 1.1, with the marker test of one repetition at a time, the
-  threshold test on the energy alone and the decoder's Q' of 6 bits for the
-  update. On this tree the chain was run at 2,000 bursts a point only.
+- `make dmrtlfer` comes from release 1.1, with the marker test of one
+  repetition at a time, the threshold test on the energy alone and the
+  decoder's Q' of 6 bits for the update. It was not run on this tree.
 - At K_det = 1 and the default THRESH the detector can fire inside the first
   preamble repetition, the signal test fails, and the false detection lasts
   past most of the preamble, so the burst is lost (test `extremes`, 10 of 20
