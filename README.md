@@ -189,7 +189,7 @@ first output beat is valid, with the sink ready, on the full codes
 | Latency equal to the formula of the interface specification (`make test`) | every frame | every frame | every frame |
 | Back-to-back frame period at Imax = 8 (`make test`, test `full8`) | 1,180 cycles, 378 Mb/s | 2,102 cycles, 276 Mb/s | 330 Mb/s (gf32) |
 | gf64 at 16 x 2 (`make test-top VARIANT=gf64 TB_CODES=dv/tests/cases/gf64/m2 TESTS=full8`, release 1.0) | | 1,047 cycles worst latency, 1,034 cycles a frame, 561 Mb/s | |
-| Top-level tests, every layer compared with the model (`make test`) | 28 of 28 | 28 of 28 | |
+| Top-level tests, every layer compared with the model (`make test`) | 30 of 30 | 30 of 30 | |
 | CN unit testbench against the model (`make test`, `test-cn`) | 8,282 checks | 8,282 checks | |
 | `make rtlfer VARIANT=gf32` and `make rtlfer VARIANT=gf64`, default points, 200 frames each, full codes of the test cases (gf32 with its recovery offset of 2, gf64 on the release 1.0 RTL), not run again on this tree | 0 mismatches; FER 0.99, 0.265 and 0, 8.00, 6.29 and 3.38 iterations a frame at 3.5, 4.0 and 4.5 dB; worst latency 1,193 | 0 mismatches; FER 0.83, 0 and 0, 7.86, 4.05 and 3.00 iterations a frame at 1.0, 1.5 and 2.0 dB; worst latency 2,115 | |
 
@@ -272,35 +272,37 @@ so their run times are upper figures.
 
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.3 % | 98.6 % / 98.6 % | 90 % each |
-| The same for the demodulator, from its top-level run and seed sweep (`make coverage`) | 99.1 % / 99.0 % (344 of 347 lines, 475 of 480 branches) | | 90 % each |
-| Test-plan cover points hit (`make coverage`) | every point of the decoder; every point of the demodulator but the two listed gaps | | every point hit or listed |
-| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs (ten runs, all passed) took 3.7 minutes on the final tree | | |
+| Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.3 % (284 of 288 lines, 284 of 286 branches) | 98.6 % / 98.6 % (275 of 279, 292 of 296) | 90 % each |
+| The same for the demodulator, from its top-level run and seed sweep, 516 runs (`make coverage`) | 100.0 % / 99.8 % (351 of 351 lines, 487 of 488 branches) | | 90 % each |
+| Test-plan cover points hit (`make coverage`) | every point of the decoder, the three of the 7-bit Q' update path included; every point of the demodulator but the two listed gaps | | every point hit or listed |
+| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs and the input buffer's data proofs (twelve runs, all passed) took 23 minutes in the `.ci/run` of this tree, on a loaded machine | | |
 | Mutants (`make mutants`) | 26 of 30 killed, 2 proved equivalent, 2 waived | | at most 2 waived |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | 40.7 minutes for all fourteen steps, on a machine loaded by other jobs; formal failed there by its time limit (see below), every other step passed | | 30 minutes |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | 56 minutes; 13 of 14 steps passed, and mutants failed because two of its builds were stopped (see below) | | 30 minutes |
 
 The coverage, mutant and CI figures come from one `.ci/run` on a clean clone
-of this tree before its last commits, which add the layout's equivalence
-steps, the README's figures and the formal time limit. It ran lint, elab,
-both decoder builds with their tests (28 of 28 on each, the extra seeds and
-the CN unit), the demodulator's tests (21 of 21) and seed sweep (418 of 420,
-2 listed known issues), the chain tests (6 of 6), coverage (439 demodulator
-runs read) and the sixty mutants (54 killed, the decoder's two proved
-equivalent and two waived, the demodulator's two waived). The machine was
-loaded by other runs at the same time, so the builds took 33 minutes each
-against 14 in the run before, and the output proof of `make formal` ran past
-its 8-minute limit, where it takes 2.3 minutes alone. That limit is now 20
-minutes, and `make formal` passed on the final tree.
+of this tree before its last commits, which add README and design-review
+text and raise the mutant build limit from 40 minutes to an hour. It ran
+lint, elab, formal (twelve runs), both decoder builds with their tests (30
+of 30 on each, the extra seeds, the CN unit and the model's self-tests), the
+demodulator's tests and seed sweep (490 passed, 30 listed known issues), the
+chain tests (6 of 6) and coverage. In the mutant step every demodulator row
+and CN unit row ran, but the builds of the decoder's two top-level copies
+were stopped: gf32 by the kernel for want of memory and gf64 by the
+40-minute build limit, because a layout, its equivalence check and a
+gate-level run shared the machine with it. Those two builds were run again
+alone afterwards (`make mutants MUT_BUILDS="top-gf32 top-gf64"`) with the
+result in the row above. The decoder builds took 34 (gf32) and 43 (gf64)
+minutes under that load.
 
 ### Burst demodulator
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat | 38 passed, 0 failed, 1 listed known issue (the second operating-point burst, which the decoder loses at its offset of 1) | |
-| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 12 peaks (211 threshold tests decided by the held energy), timing 9,426 strobes, carrier 9,664 chips, correlator 2,412 checks (6 markers found in 14 tests), decision 71,803 checks, output 1,448 checks, back end together 1,680 checks, control 981 checks | |
-| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 21 of 21 passed | |
-| The same on seeds 1 to 20 (`make test-demod-sweep`) | 420 of 420 passed, 0 failed; 206,418 symbols, 3,386 detections (1,144 false) and 128,695 beats compared | |
-| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 128,015 such beats, none early | 57 cycles, the specification's |
+| Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat, each inequality of the marker test decides alone at its bound | 41 passed, 0 failed, 1 listed known issue (the second operating-point burst, which the decoder loses at its offset of 1) | |
+| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 12 peaks (211 threshold tests decided by the held energy), timing 9,426 strobes, carrier 9,920 chips (256 at the corners of the range, clamped by the derotator), correlator 3,042 checks (42 markers found in 104 tests, 90 of them at a bound of one inequality), decision 72,123 checks, output 1,448 checks, back end together 1,680 checks, control 981 checks | |
+| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 26 of 26 passed, the two listed known issues among them on this seed | |
+| The same on seeds 1 to 20 (`make test-demod-sweep`) | 490 passed, 0 failed, 30 failed as listed known issues (`short_bursts_mixed` and `short_bursts_close`); the 490 compared 227,322 symbols, 4,107 detections (1,345 false) and 133,549 beats | |
+| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 132,789 such beats, none early (80 more were later, behind pending beats) | 57 cycles, the specification's |
 | Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,081 cycles | |
 | Chain on the model of release 1.1, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 49 to 52 at 1.5 dB, 41 to 44 at 1.6 dB, 45 to 48 at 1.7 dB) | FER 4.38e-2, 9.75e-3 and 3.25e-3; FER 1e-2 at 1.60 dB against 1.43 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`), a loss of 0.17 dB; 6, 3 and 3 bursts missed | loss of 1.0 dB or less at 20,000 bursts a point |
 | Chain on the model of this tree, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 73, 76, 79 and 82 at 1.4 dB, 71, 74, 77 and 80 at 1.5 dB, 72, 75, 78 and 81 at 1.6 dB) | FER 6.92e-2, 1.38e-2 and 3.55e-3; FER 1e-2 at 1.52 dB against 1.29 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`, offset 1), a loss of 0.23 dB; 11, 5 and 5 bursts missed, all at the signal test; marker at a wrong repetition in 6, 5 and 2 bursts | loss of 1.0 dB or less at 20,000 bursts a point |
@@ -310,7 +312,7 @@ minutes, and `make formal` passed on the final tree.
 | Marker at a wrong repetition, 20,000 bursts, the same runs, 1.4 dB with seed 33, and 1.4 and 1.6 dB with seed 1 | 0, 6, 4, 3 and 4 bursts (release 1.1: 8, 22, 22, 19 and 14) | none (design-review row DM1) |
 | False detections, noise alone at the default threshold (`make dmfer DMFER_SEED=2 DMFER_ARGS="--noise 200000000"`, with the held energy) | none in 6e8 samples (release 1.1: 1, no beat) | at most 1 in 1e7 |
 | Formal proofs of the output buffer and the burst control (`make formal`) | complete proofs by k-induction at one small size | |
-| Mutants (`make mutants`, rows m40 to m70) | MUTDM | at most 2 waived |
+| Mutants (`make mutants`, rows m40 to m70, in the `.ci/run` of this tree) | 29 of 31 killed, 2 waived (m49 and m62) | at most 2 waived |
 
 | Figure (`make synth`, slow corner, 96 MHz) | fk_demod | Target |
 | --- | --- | --- |
@@ -342,6 +344,13 @@ equivalence check can decide their products.
 ## Known issues
 
 Each line gives the issue and its reason. Nothing listed here fails CI.
+
+- `.ci/run` takes about an hour on 8 cores (56 minutes in its last run on
+  this tree, on a loaded machine), against the half hour asked for. The
+  decoder's two testbench builds and the two builds of its mutant copies
+  take 15 to 40 minutes each, and the demodulator's seed sweep and the
+  chain tests about 30 minutes each. The mutant builds may take up to an
+  hour before the step fails.
 
 Decoder:
 
@@ -402,9 +411,10 @@ Decoder:
   30 % utilization it routed on the release 1.0 RTL and overflowed near its
   ports on this tree, whose code slots are three bits wider a slot, so it is
   now laid out at 25 %.
-- Hold at the fast corner is +0.12 ns on the gf32 top (a CN store macro's
-  data pin), +0.13 ns on the gf64 input buffer and +0.16 ns on the gf64 VN
-  lane and CN unit, positive but under the 0.2 ns that repair aims for.
+- Hold at the fast corner is +0.16 ns on the gf32 top (a CN store macro's
+  address pin), +0.13 ns on the gf64 input buffer, +0.17 ns on the gf64 VN
+  lane and +0.16 ns on the CN unit, positive but under the 0.2 ns that
+  repair aims for.
 - The equivalence check proves each routed netlist, but a gate changed deep
   in the CN unit of a copy of the gf32 netlist ended as no answer (exit 2)
   after 30 to 40 minutes, not as a difference with a trace.
