@@ -1355,6 +1355,14 @@ Results
        build apart. ``freq_floor``: one detection with theta = -32,768 in the
        design and the model, 88 repetitions and symbols, one burst and 63
        beats compared, FREQ_EST read as -32,768.
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 26 tests each), in the
+       ``.ci/run`` of this tree
+     - 490 passed, 0 failed, and 30 runs of ``short_bursts_mixed`` and
+       ``short_bursts_close`` failed as listed known issues. The 490 runs
+       compared 227,322 repetitions and symbols, 4,107 detections (1,345 of
+       them false) and 133,549 beats. 132,869 beats had their latency
+       checked: 132,789 were valid at exactly T_in + 57 with the buffer
+       empty and 80 later behind pending beats, none early.
    * - ``make test-demod-sweep`` (seeds 1 to 20, 22 tests each, with
        ``freq_floor``)
      - 440 of 440 passed, 0 failed, no listed known issue, in 8.8 minutes
@@ -1688,24 +1696,17 @@ requires two detections. Both compare every record with the model as the other
 tests do.
 
 A run of ``make coverage`` on the data of ``make test-demod-top`` (SEED = 7)
-and ``make test-demod-sweep`` (seeds 1 to 20), 21 tests each, in the
-``.ci/run`` of this tree read 439 runs. The two runs of ``strong_step`` that
-failed as a listed known issue (seeds 11 and 15) wrote no data. The
-demodulator reached 99.1 % of lines (344 of 347) and 99.0 % of branches
-(475 of 480), and every cover point was hit but the two gaps. The points
-left were four saturations that no test reached. The next section gives
-their analysis. The lower bound of the carrier frequency word can
-act and is reached by ``freq_floor``, whose run of ``make test-demod-top``
-takes the clamp's arm. The other three cannot act from the block's ports and
-are excluded in ``dv/coverage/exclusions.txt``. ``make coverage`` has not
-been run since, because it needs the decoder's runs too. The coverage
-script was run on the demodulator alone (``dv/coverage/coverage.py`` with
-``--demod`` and ``--partial``) on the data of ``make test-demod-top`` and
-``make test-demod-sweep`` with ``freq_floor``, 462 runs. It gave 99.7 % of
-lines (350 of 351) and 99.8 % of branches (487 of 488) with the new
-exclusions, every cover point hit but the two gaps. The line and branch
-left are the arm of ``fk_dm_ctrl`` that gives the symbol kind MARKER once
-the payload count has reached BURST_SYMS, which has not been analysed.
+and ``make test-demod-sweep`` (seeds 1 to 20), 26 tests each, in the
+``.ci/run`` of this tree read 516 runs. The 30 runs of ``short_bursts_mixed``
+and ``short_bursts_close`` that failed as listed known issues wrote no data.
+With the exclusions of the next section the demodulator reached 100.0 % of
+lines (351 of 351) and 99.8 % of branches (487 of 488), and every cover
+point was hit but the two gaps. The arm of ``fk_dm_ctrl`` that gives the
+symbol kind MARKER once the payload count has reached BURST_SYMS is now
+reached. The four saturations that no test had reached
+are analysed in the next section: the lower bound of the carrier frequency
+word is reached by ``freq_floor``, and the other three cannot act from the
+block's ports and are excluded in ``dv/coverage/exclusions.txt``.
 
 Saturations
 ~~~~~~~~~~~
