@@ -1376,8 +1376,9 @@ Results
        with two jobs on a loaded machine, with the held energy and the
        look-ahead marker test. The 420 runs compared 206,418 repetitions
        and symbols, 3,386 detections (1,144 of them false) and 128,695
-       beats. 128,015 beats were valid at exactly T_in + 57 with the buffer
-       empty and 80 later behind pending beats, none early. With the held
+       beats. 128,015 beats had their latency checked: 127,935 were valid
+       at exactly T_in + 57 with the buffer empty and 80 later behind
+       pending beats, none early. With the held
        energy and the marker test of one repetition at a time the sweep
        passed 420 of 420 with 206,323 repetitions and symbols. With the
        threshold test on
