@@ -256,14 +256,14 @@ so their run times are upper figures.
 
 | Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | gf64 VN lane `fk_vn_lane` | gf64 CN unit `fk_cn_unit`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- | --- | --- |
-| Cells (registers), SRAM macros | 342 k (52 k), 4 x 2P 256x32 | 49 k (2.8 k), 48 x 1P 64x64 | 31 k (1.75 k), none | 64 k (3.5 k), none | |
-| Cell area, of which macros; die | 5.50 mm², 0.39 mm²; 3.13 x 3.13 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.35 mm²; 0.80 x 0.80 mm | 0.76 mm²; 1.19 x 1.19 mm | |
+| Cells (registers), SRAM macros | 346 k (52 k), 4 x 2P 256x32 | 49 k (2.8 k), 48 x 1P 64x64 | 31 k (1.75 k), none | 64 k (3.5 k), none | |
+| Cell area, of which macros; die | 5.57 mm², 0.39 mm²; 3.14 x 3.14 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.35 mm²; 0.80 x 0.80 mm | 0.76 mm²; 1.19 x 1.19 mm | |
 | Unrouted nets, router violations | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.79 / +3.45 ns | +0.77 / +2.74 ns | +1.71 / +5.03 ns | +2.20 / +3.44 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.27 / +0.13 ns | +0.29 / +0.13 ns | +0.34 / +0.17 ns | +0.32 / +0.16 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +4.90 / +0.98, +8.15 / +0.39 ns | +1.58 / +1.23, +5.00 / +0.70 ns | +7.43 / +0.33, +7.37 / +0.41 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
-| Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, 4 macros at their pins | proved, 15,160 compare points, 48 macros at their pins | proved, 838 compare points | proved, 234 compare points | proved |
-| Flow run time, largest step's memory | 38 minutes, 3.0 GB | 14 minutes, 1.6 GB | 3 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
+| Worst setup slack, slow / fast | +1.27 / +3.25 ns | +0.77 / +2.74 ns | +1.71 / +5.03 ns | +2.20 / +3.44 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.38 / +0.16 ns | +0.29 / +0.13 ns | +0.34 / +0.17 ns | +0.32 / +0.16 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +4.34 / +0.91, +7.90 / +0.37 ns | +1.58 / +1.23, +5.00 / +0.70 ns | +7.43 / +0.33, +7.37 / +0.41 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
+| Equivalence of the routed netlist with its RTL | not decided on this RTL (a first check was stopped by the kernel for want of memory, a second had not ended when this README was written); proved with 1,398 compare points on the RTL before the timing change of design-review row 52 | proved, 15,160 compare points, 48 macros at their pins | proved, 838 compare points | proved, 234 compare points | proved |
+| Flow run time, largest step's memory | 17 minutes, 3.0 GB | 14 minutes, 1.6 GB | 3 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
 
 | Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.20 M cells) | gf64, full netlist (3.08 M cells) | Target |
 | --- | --- | --- | --- |
@@ -276,7 +276,7 @@ so their run times are upper figures.
 | The same for the demodulator, from its top-level run and seed sweep, 516 runs (`make coverage`) | 100.0 % / 99.8 % (351 of 351 lines, 487 of 488 branches) | | 90 % each |
 | Test-plan cover points hit (`make coverage`) | every point of the decoder, the three of the 7-bit Q' update path included; every point of the demodulator but the two listed gaps | | every point hit or listed |
 | Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs and the input buffer's data proofs (twelve runs, all passed) took 23 minutes in the `.ci/run` of this tree, on a loaded machine | | |
-| Mutants (`make mutants`) | 26 of 30 killed, 2 proved equivalent, 2 waived | | at most 2 waived |
+| Mutants (`make mutants`, rows m01 to m39) | release 1.1: 26 of 30 killed, 2 proved equivalent, 2 waived; on this tree the CN unit rows m08, m35 and m38 were killed, and the top-level rows had no result (see below) | | at most 2 waived |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores | 56 minutes; 13 of 14 steps passed, and mutants failed because two of its builds were stopped (see below) | | 30 minutes |
 
 The coverage, mutant and CI figures come from one `.ci/run` on a clean clone
@@ -289,9 +289,11 @@ chain tests (6 of 6) and coverage. In the mutant step every demodulator row
 and CN unit row ran, but the builds of the decoder's two top-level copies
 were stopped: gf32 by the kernel for want of memory and gf64 by the
 40-minute build limit, because a layout, its equivalence check and a
-gate-level run shared the machine with it. Those two builds were run again
-alone afterwards (`make mutants MUT_BUILDS="top-gf32 top-gf64"`) with the
-result in the row above. The decoder builds took 34 (gf32) and 43 (gf64)
+gate-level run shared the machine with it, so the decoder's top-level rows
+have no result on this tree. The two builds were started again without the
+other jobs (`make mutants MUT_BUILDS="top-gf32 top-gf64"`): the gf32 copy
+built in 17 minutes, and the runs had not ended when this README was
+written. The decoder builds of the CI run took 34 (gf32) and 43 (gf64)
 minutes under that load.
 
 ### Burst demodulator
@@ -353,6 +355,14 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
   hour before the step fails.
 
 Decoder:
+
+- The decoder's top-level mutant rows have no result on this tree, and the
+  equivalence check of the gf32 top's routed netlist was not decided on its
+  RTL: the CI run's mutant builds and the first check were stopped for want
+  of memory or time while other runs shared the machine, and their second
+  runs had not ended when this README was written (table above). The gf32
+  top was proved on the RTL before the recovery's timing change, and the
+  gf64 VN lane, which holds that change, was proved on this RTL.
 
 - gf64 misses the error-rate target by 0.01 dB: with Q' of 7 bits for the
   update and its tables' offset of 1 it crosses FER 1e-2 at 1.29 dB against
