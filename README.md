@@ -173,8 +173,11 @@ tables below give its figures where they are marked as of release 1.1. Since
 the tag, the decoder keeps Q' at 7 bits
 for the a posteriori update and takes new recovery offsets, and the
 demodulator's threshold test uses a held energy and its marker test looks
-one repetition ahead. Each table says which figures were measured again on
-this tree.
+one repetition ahead. The VN lane's recovery and the gf32 input slots were
+then restructured for timing with no cycle changed, and tests were added
+for short bursts, bursts after a stronger one, the marker test's bounds and
+the demodulator's saturations. Each table says which figures were measured
+again on this tree.
 
 ### Decoder
 
