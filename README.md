@@ -279,7 +279,7 @@ so their run times are upper figures.
 | The same for the demodulator, from its top-level run and seed sweep, 516 runs (`make coverage`) | 100.0 % / 99.8 % (351 of 351 lines, 487 of 488 branches) | | 90 % each |
 | Test-plan cover points hit (`make coverage`) | every point of the decoder, the three of the 7-bit Q' update path included; every point of the demodulator but the two listed gaps | | every point hit or listed |
 | Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs and the input buffer's data proofs (twelve runs, all passed) took 23 minutes in the `.ci/run` of this tree, on a loaded machine | | |
-| Mutants (`make mutants`, rows m01 to m39) | release 1.1: 26 of 30 killed, 2 proved equivalent, 2 waived; on this tree the CN unit rows m08, m35 and m38 were killed, and the top-level rows had no result (see below) | | at most 2 waived |
+| Mutants (`make mutants`, rows m01 to m39) | 26 of 30 killed (the CN unit rows m08, m35 and m38 in the `.ci/run`, 23 top-level rows in the run of the two top-level builds after it), 2 proved equivalent (m17, m24), 2 waived (m13, m36) | | at most 2 waived |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores | 56 minutes; 13 of 14 steps passed, and mutants failed because two of its builds were stopped (see below) | | 30 minutes |
 
 The coverage, mutant and CI figures come from one `.ci/run` on a clean clone
@@ -292,12 +292,12 @@ chain tests (6 of 6) and coverage. In the mutant step every demodulator row
 and CN unit row ran, but the builds of the decoder's two top-level copies
 were stopped: gf32 by the kernel for want of memory and gf64 by the
 40-minute build limit, because a layout, its equivalence check and a
-gate-level run shared the machine with it, so the decoder's top-level rows
-have no result on this tree. The two builds were started again without the
-other jobs (`make mutants MUT_BUILDS="top-gf32 top-gf64"`): the gf32 copy
-built in 17 minutes, and the runs had not ended when this README was
-written. The decoder builds of the CI run took 34 (gf32) and 43 (gf64)
-minutes under that load.
+gate-level run shared the machine with it. The two builds were then run
+again without the other jobs (`make mutants MUT_BUILDS="top-gf32
+top-gf64"`, 29 minutes with the builds of 17 and 22 minutes): 23 top-level
+rows were killed, m13 and m36 survived as waived, and m17 and m24 survived
+and were proved equivalent again. The decoder builds of the CI run took 34
+(gf32) and 43 (gf64) minutes under that load.
 
 ### Burst demodulator
 
@@ -359,13 +359,12 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
 
 Decoder:
 
-- The decoder's top-level mutant rows have no result on this tree, and the
-  equivalence check of the gf32 top's routed netlist was not decided on its
-  RTL: the CI run's mutant builds and the first check were stopped for want
-  of memory or time while other runs shared the machine, and their second
-  runs had not ended when this README was written (table above). The gf32
-  top was proved on the RTL before the recovery's timing change, and the
-  gf64 VN lane, which holds that change, was proved on this RTL.
+- The equivalence check of the gf32 top's routed netlist was not decided
+  on this RTL: the first check was stopped by the kernel for want of memory
+  while other runs shared the machine, and the second had not ended when
+  this README was written. The gf32 top was proved on the RTL before the
+  recovery's timing change, and the gf64 VN lane, which holds that change,
+  was proved on this RTL.
 
 - gf64 misses the error-rate target by 0.01 dB: with Q' of 7 bits for the
   update and its tables' offset of 1 it crosses FER 1e-2 at 1.29 dB against
