@@ -356,9 +356,14 @@ wait states, and a transfer can complete in the third cycle after that one at
 the earliest.
 
 Reset drops every frame in the block, clears VALID and BUSY of both slots,
-restores GEOM, RECOVER, IMAX, TAU, ERROR and the counters to their reset values and
-restarts the sequence number at 0. SHIFT and MULT keep their contents. An input frame whose beats
-were cut by reset must be sent again from its first beat.
+restores GEOM, RECOVER, IMAX, TAU, ERROR and the counters to their reset
+values and restarts the sequence number at 0. SHIFT and MULT keep their
+contents, and ``rst_n`` may fall at any instant, also during a write. A SHIFT
+or MULT write that ``rst_n`` meets in its access phase leaves its entry with
+either the old value or the value written, and every other entry keeps its
+value. Software that saw no response to such a write writes the entry again
+after the reset. An input frame whose beats were cut by reset must be sent
+again from its first beat.
 
 Latency
 -------

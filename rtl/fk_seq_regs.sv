@@ -61,6 +61,7 @@ module fk_seq_regs
   };
 
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned TABLE_W = (ADDR_W > SYM_W) ? ADDR_W : SYM_W;
   localparam int unsigned BUSY_W = 3;
 
   // counter index
@@ -118,6 +119,9 @@ module fk_seq_regs
   lane_t shift_lane_q;
   logic [MULT_INDEX_W-1:0] mult_index_q;
   logic [APB_DATA_W-1:0] table_rdata_q;
+  logic [TABLE_W-1:0] table_wdata_q;
+  logic table_forward;
+  logic table_forward_q;
 
   // access phase
   logic access_q;
@@ -125,6 +129,7 @@ module fk_seq_regs
   logic refused;
   logic access_error;
   logic write_fire;
+  logic table_write_q;
   logic [APB_DATA_W-1:0] live_rdata;
 
   // state
@@ -272,6 +277,10 @@ module fk_seq_regs
       shift_lane_q <= shift_lane;
       mult_index_q <= mult_index;
       table_rdata_q <= table_rdata;
+      table_forward_q <= table_forward;
+    end
+    if (psel && pwrite) begin
+      table_wdata_q <= pwdata[TABLE_W-1:0];
     end
   end
 
@@ -294,6 +303,20 @@ module fk_seq_regs
   assign pslverr = pready && access_error;
   assign write_fire = pready && psel && penable && write_q && !access_error;
 
+  // SHIFT and MULT keep their contents through reset, so their write enable
+  // must not hang on it. The accepted write is posted to a flop without reset
+  // and lands at the next edge, from the request flops. A reset that falls as
+  // the write is accepted can only leave table_write_q metastable, and it has
+  // a whole cycle to settle before the tables take it.
+  always_ff @(posedge clk) begin
+    table_write_q <= write_fire && sel_q inside {SEL_SHIFT, SEL_MULT};
+  end
+
+  // a read set up while the write is posted returns the value written
+  assign table_forward = table_write_q && sel == sel_q && slot == slot_q &&
+      (sel == SEL_SHIFT ? shift_brow == shift_brow_q && shift_lane == shift_lane_q :
+       mult_index == mult_index_q);
+
   always_comb begin
     case (sel_q)
       SEL_ERROR: live_rdata = APB_DATA_W'(error_flags);
@@ -305,6 +328,9 @@ module fk_seq_regs
         live_rdata = '0;
         live_rdata[0] = slot_valid[slot_q];
         live_rdata[CTRL_BUSY_BIT] = busy_now[slot_q] != '0;
+      end
+      SEL_SHIFT, SEL_MULT: begin
+        live_rdata = table_forward_q ? APB_DATA_W'(table_wdata_q) : table_rdata_q;
       end
       default: live_rdata = table_rdata_q;
     endcase
@@ -404,13 +430,13 @@ module fk_seq_regs
       end
     end
 
-    // tables, not reset
+    // tables, not reset, written from flops only
     always_ff @(posedge clk) begin
-      if (slot_write && sel_q == SEL_SHIFT) begin
-        shift_table[s][shift_brow_q][shift_lane_q] <= pwdata[ADDR_W-1:0];
+      if (table_write_q && slot_q == 1'(s) && sel_q == SEL_SHIFT) begin
+        shift_table[s][shift_brow_q][shift_lane_q] <= table_wdata_q[ADDR_W-1:0];
       end
-      if (slot_write && sel_q == SEL_MULT) begin
-        mult_table[s][mult_index_q] <= pwdata[SYM_W-1:0];
+      if (table_write_q && slot_q == 1'(s) && sel_q == SEL_MULT) begin
+        mult_table[s][mult_index_q] <= table_wdata_q[SYM_W-1:0];
       end
     end
 
