@@ -90,8 +90,15 @@ $(BUILD)/elab/%/lint.txt: $(RTL_SOURCES) $(ELAB_LINT)
 
 # synthesis at 96 MHz on the slow corner, with the RAMs as macros
 .PHONY: synth
+# a build passes when it meets the clock with the layout margin left over
 synth: $(VARIANTS:%=$(BUILD)/synth/%/summary.txt) $(BUILD)/synth/demod/summary.txt
-	@for summary in $^; do grep -q '^setup: met$$' $$summary || { echo "$$summary: setup missed"; exit 1; }; done
+	@status=0; \
+	for summary in $^; do \
+	  grep -q '^setup: met$$' $$summary || { echo "$$summary: setup missed"; status=1; }; \
+	  grep -Eq '^layout margin: .*, met$$' $$summary || \
+	    { echo "$$summary: $$(grep -m 1 '^layout margin: ' $$summary || echo 'no layout margin line')"; status=1; }; \
+	done; \
+	exit $$status
 
 $(BUILD)/synth/demod/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
 	$(SYNTH_RUN) fk_demod rtl/fk_demod.f syn/fk_nbldpc_synth.sdc $(@D)
