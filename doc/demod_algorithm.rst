@@ -120,8 +120,8 @@ sample n + 7 is taken::
     y_n = sat_10((sum over k = -7 to 7 of h(k) x_(n + k) + 256) >> 9)
 
 for the real and the imaginary part alike. The taps are
-h(k) = round(127 g(k/2) / g(0)) for the unit-energy pulse g, and those beyond
-3.5 chips round to zero. Input samples before the first one after a restart
+h(k) = round(127 g(k/2) / g(0)) for the unit-energy pulse g, truncated to the
+15 taps within 3.5 chips. Input samples before the first one after a restart
 count as zero, and a sample that the restart finds still in the filter or
 the detector gives no output. The gain is chosen so that noise alone at the
 lowest input level gives y an RMS of about 29 LSB in each part, and a burst at
