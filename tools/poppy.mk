@@ -192,3 +192,20 @@ gls-dm: $(BUILD)/synth/demod/summary.txt
 	  status=1; \
 	fi; \
 	exit $$status
+
+# gate-level race of a fall of rst_n with a code slot table write, on the sequencer registers
+# alone, with SDF delays of the slow corner and timing checks
+GLS_RACE_DIR = $(BUILD)/gls-race
+GLS_RACE_FIRST_PS ?= -12000
+GLS_RACE_LAST_PS ?= 1000
+GLS_RACE_STEP_PS ?= 20
+GLS_RACE_SEED ?= 11
+
+.PHONY: gls-race
+
+gls-race:
+	@test -n "$(PDK_ROOT)" || { echo "FAIL gls-race: PDK_ROOT is not set"; exit 1; }
+	@RACE_FIRST_PS=$(GLS_RACE_FIRST_PS) RACE_LAST_PS=$(GLS_RACE_LAST_PS) \
+	  RACE_STEP_PS=$(GLS_RACE_STEP_PS) RACE_SEED=$(GLS_RACE_SEED) SYNTH_THREADS=3 \
+	  tools/gls_race.sh fk_seq_regs_unit dv/unit/seq/fk_seq_regs_unit.f syn/fk_nbldpc_synth.sdc \
+	  dv/unit/seq/fk_seq_regs_unit.sdc dv/unit/seq/fk_seq_race_tb.sv $(GLS_RACE_DIR)
