@@ -1023,6 +1023,98 @@ ended without an answer after 30 to 40 minutes, so the check fails on such a
 fault but does not locate it. Faults have not been planted in a gf64
 netlist.
 
+Reset race of the code slot tables
+----------------------------------
+
+The interface specification (section Reset) lets ``rst_n`` fall at any
+instant, also during a SHIFT or MULT write, and requires the entry to end
+with the old value or the value written. A zero-delay run cannot show a
+fault there, so ``make gls-race`` checks it on a netlist with delays. The
+sequencer registers are synthesized with the reset synchronizer and port gate
+(``fk_seq_regs_unit``, gf32, slow corner, registers kept by name), and the
+static timing tool times the unit with no false path on ``rst_n`` and with
+paths through asynchronous clears counted. It reports every path from
+``rst_n`` to a data pin of a table register and writes the SDF. The testbench
+``fk_seq_race_tb`` then runs on the netlist with those delays and the cell
+models' setup, hold, recovery and removal checks, and a register that
+violates one goes to X.
+
+The testbench loads every SHIFT and MULT entry of both slots. For each
+offset of the sweep it races one SHIFT and one MULT entry of a random idle
+slot and index. The entry is written with a value v from 1 to 30 and then
+with 31 - v, so that every bit changes, and ``rst_n`` falls at the offset
+from the edge that ends the second write's access phase. It is held low for
+about four cycles and released away from a clock edge. Every entry of both
+tables is then compared at the unit's outputs, and the raced entry is
+written back. A violation on the posted write ``table_write_q`` is
+expected. The cell model leaves it X, where the register settles to 0 or 1
+within the cycle, so the testbench forces it to a random value until the
+next clock edge and requires the entry to end old for 0 and new for 1.
+
+The target fails on any of these:
+
+- a path from ``rst_n`` to a data pin of a table register
+- a raced entry that ends neither old nor new, or unknown, or another entry
+  that changed
+- a violation on any register but the posted write, the synchronizer and
+  the access flag ``access_q``, both of which the same fall clears
+- a sweep in which no offset meets the setup or hold window of a table
+  register or of the posted write
+
+The RTL before the posted write was run on a copy of the tree that holds the
+sequencer registers' file of the commit before it. Both runs used the
+defaults of the target (SEED = 11, -12 to 1 ns in steps of 20 ps).
+
+.. list-table:: ``make gls-race``
+   :header-rows: 1
+
+   * - Figure
+     - This tree
+     - RTL before the posted write
+   * - Cells of the unit netlist
+     - 50,212
+     - 50,326
+   * - Table data pins reached from ``rst_n``
+     - none of 10,500
+     - 10,500 of 10,500
+   * - Offsets, failed
+     - 651, 0
+     - 651, 17 (from -9.36 to -8.30 ns)
+   * - Raced entries old, new, unknown
+     - 434, 868, 0
+     - 299, 981, 22
+   * - Violations on table registers
+     - 0
+     - 56 (31 SHIFT, 25 MULT)
+   * - Violations on the posted write, settled to 0 and to 1
+     - 14, at the 7 offsets from -7.76 to -7.64 ns, 10 and 4
+     -
+
+On this tree ``make gls-race GLS_RACE_SEED=1 GLS_RACE_STEP_PS=10`` and the
+same with seeds 2 and 3 also passed, 1,301 offsets each, with 30 settled
+writes per run. On the RTL before the posted write a run with the cell
+models' notifiers at rest instead of X left 10 entries neither old nor new.
+Most read 31, which is Z for a shift, for example a shift of 3 written with
+28.
+
+The test has these limits:
+
+- The netlist is not placed. Its delays are the cells' at their pin loads,
+  without wires, and one gate drives the internal reset of every register
+  (about 7.4 ns), so the race window lies 7.6 to 9.4 ns before the edge. In a
+  laid-out top it lies elsewhere. The fan-in result does not depend on the
+  delays.
+- The settling time of a metastable ``table_write_q`` is not simulated. The
+  forced value takes effect at once, and the whole cycle that the
+  microarchitecture gives it is an argument, not a result of this test.
+- Ten bits of ``table_rdata_q``, the read data of GEOM and RECOVER, which
+  has no reset, have data pins reached from ``rst_n`` through the
+  asynchronous clears of those registers. A read met by a fall of ``rst_n``
+  gets no response, and the next read loads the register again. The sweep
+  races writes only.
+- The test runs on the gf32 build. The tables of gf64 are written by the same
+  RTL and have not been run.
+
 Burst demodulator top level
 ---------------------------
 

@@ -132,6 +132,7 @@ sees the blocks through `sw/fk_nbldpc_regs.h` and `sw/fk_demod_regs.h`.
 | `make synth` | Synthesis and timing of both decoder builds and of the demodulator at 96 MHz, slow corner |
 | `make pnr` | Synthesis and layout of the reduced gf32 top, the gf64 input buffer, the gf64 VN lane and CN unit and the whole demodulator at the slow and fast corners, the equivalence check of each routed netlist, `make gls` on both builds and `make gls-dm` |
 | `make gls VARIANT=gf32` | The test `smoke` on the synthesized full netlist in the event-driven simulator, started from X, with the check that the control outputs are known in and after reset |
+| `make gls-race` | A fall of `rst_n` swept across SHIFT and MULT writes on the synthesized sequencer registers, with slow-corner delays and timing checks, and the paths from `rst_n` to the code slot tables; not part of CI |
 | `make gls-dm` | The demodulator's top-level test `random` on its synthesized netlist in the same way, its beats, write responses and register reads compared with the model |
 | `make fer VARIANT=gf32 EBN0=3.0:0.25:4.5 FRAMES=20000` | The bit-exact C model on BPSK over AWGN beside a floating-point min-max decoder |
 | `make rtlfer VARIANT=gf64 EBN0=3.5 FRAMES=300` | The RTL on noisy frames, with mismatches, iterations per frame and worst latency |
@@ -273,6 +274,11 @@ so their run times are upper figures.
 | Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles; compile 48 s in 4.4 GB, run 72 s with the compile in 3.4 GB, on a loaded machine | passed, 7,256 cycles; compile 62 s in 6.3 GB, run 98 s with the compile in 4.6 GB, on a loaded machine | one top-level test |
 | Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | 5 edges in reset and 4 after release, all known | all known |
 
+| Figure (`make gls-race`, SEED = 11, gf32 sequencer registers, RTL of this tree) | Result | Target |
+| --- | --- | --- |
+| Paths from `rst_n` to the data pins of the SHIFT and MULT registers | none of 10,500 (all 10,500 on the RTL before the posted write) | |
+| Offsets of a fall of `rst_n` from -12 to 1 ns of the edge that ends a write's access phase, by 20 ps, failed | 651, 0 (17 failed on the RTL before the posted write) | every entry old or new (interface specification, section Reset) |
+
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
 | Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.3 % (284 of 288 lines, 284 of 286 branches) | 98.6 % / 98.6 % (275 of 279, 292 of 296) | 90 % each |
@@ -359,6 +365,13 @@ Each line gives the issue and its reason. Nothing listed here fails CI.
 
 Decoder:
 
+- `make gls-race` runs on the sequencer registers' netlist before layout,
+  without wires and with the internal reset unbuffered, so its race window
+  (7.6 to 9.4 ns before the edge that ends the write's access phase) is not
+  the laid-out top's. A metastable posted table write is settled at once by
+  the testbench, and ten bits of the GEOM and RECOVER read register, which
+  has no reset, are reached from `rst_n` (verification chapter, section Reset
+  race of the code slot tables).
 - The equivalence check of the gf32 top's routed netlist was not decided
   on this RTL: the first check was stopped by the kernel for want of memory
   while other runs shared the machine, and the second had not ended when
