@@ -906,3 +906,27 @@ found, with the last row from the synthesis runs on the changed RTL.
      - ``make gls`` on both builds from X (``smoke`` passed), ``make test``
        (gf32) and ``make test-top`` (gf64). The miters were run outside the
        make targets and are not part of the project.
+   * - 55
+     - A SHIFT or MULT write whose access phase ends as ``rst_n`` falls. The
+       tables have no reset and keep their contents through it, but their
+       write enable was formed from ``pready``, which takes ``ports_open``
+       and so the ``rst_n`` level, and from the access flag and slot locks,
+       which reset clears. The fall reached the enable of every table flop
+       within its setup window on a path cut from timing, so each bit of the
+       entry took its old or new value or went metastable, and a shift could
+       end as Z. Software has no reason to reload the tables after a reset,
+       so every later frame on that slot would decode against a wrong code.
+     - Serious
+     - An accepted table write is posted to a flop without reset and lands
+       at the next edge from the request registers and a write data
+       register, none of which has a reset or takes an input that reset
+       changes. A read set up in the cycle after the write returns the
+       posted value. The interface chapter (section Reset) gives the
+       outcome, old value or value written, and tells software to write such
+       an entry again when it saw no response.
+     - ``make gls-race``: on the sequencer registers' netlist with delays,
+       no path from ``rst_n`` reaches a table register's data pin (all 10,500
+       did before), and a fall swept across the write's last edge leaves
+       every entry old or new (17 of 651 offsets failed before). ``make
+       test`` on both builds, tests ``apb`` and ``apbquiet`` for reads right
+       after writes.

@@ -447,17 +447,22 @@ Memories
      - flops, 2 x 6,444 bits
 
 The code slot tables SHIFT and MULT have no reset and keep their contents
-through it, so their write enable is formed from flops without reset alone.
-The sequencer accepts or refuses a table write at the end of its access phase,
-as for every register, and posts an accepted one to ``table_write_q``. The
-entry is written at the next edge, from the request registers loaded in the
-setup and access phases and the write data held in ``table_wdata_q``. A fall
-of ``rst_n`` reaches ``table_write_q`` through the port gate and can make it
-metastable, but never the table flops, and the flop has a whole cycle to
-settle before they sample its output. A read set up in the cycle after the
-write returns the posted value (``table_forward_q``). No frame reads a table
-in that cycle, because a table write is accepted only while its slot is
-neither VALID nor busy, and VALID is set by a later transfer.
+through it, so their write enable and data come from flops without reset
+alone. The sequencer accepts or refuses a table write at the end of its access
+phase, as for every register, and posts an accepted one to ``table_write_q``.
+At the same edge it copies the address and data of the request, as the
+request registers held them since the setup phase, into ``table_slot_q``,
+``table_brow_q``, ``table_lane_q``, ``table_index_q`` and ``table_data_q``,
+and the entry is written from these at the next edge. A fall of ``rst_n``
+at the accepting edge reaches ``table_write_q`` through ``pready`` and the
+slot locks and can leave it metastable, but it reaches no table flop. The
+flop has the cycle, less its path to the tables' enables, to settle. A
+master whose address and data change with the same reset cannot disturb the
+copies either, because they take the values from before that edge. A read
+set up in the cycle after the write returns the posted value
+(``table_forward_q``). No frame reads a table in that cycle, because a table
+write is accepted only while its slot is neither VALID nor busy, and VALID is
+set by a later transfer.
 
 Within a frame the CN store reads row m in S0 and writes it in S7 of the same
 layer one iteration later, at least M - 7 cycles apart. The two ports can meet

@@ -119,9 +119,18 @@ module fk_seq_regs
   lane_t shift_lane_q;
   logic [MULT_INDEX_W-1:0] mult_index_q;
   logic [APB_DATA_W-1:0] table_rdata_q;
-  logic [TABLE_W-1:0] table_wdata_q;
+  logic [TABLE_W-1:0] wdata_q;
   logic table_forward;
   logic table_forward_q;
+
+  // table write posted from the request registers
+  logic table_write_q;
+  logic table_shift_q;
+  logic table_slot_q;
+  logic [BROW_W-1:0] table_brow_q;
+  lane_t table_lane_q;
+  logic [MULT_INDEX_W-1:0] table_index_q;
+  logic [TABLE_W-1:0] table_data_q;
 
   // access phase
   logic access_q;
@@ -129,7 +138,6 @@ module fk_seq_regs
   logic refused;
   logic access_error;
   logic write_fire;
-  logic table_write_q;
   logic [APB_DATA_W-1:0] live_rdata;
 
   // state
@@ -280,7 +288,7 @@ module fk_seq_regs
       table_forward_q <= table_forward;
     end
     if (psel && pwrite) begin
-      table_wdata_q <= pwdata[TABLE_W-1:0];
+      wdata_q <= pwdata[TABLE_W-1:0];
     end
   end
 
@@ -303,19 +311,24 @@ module fk_seq_regs
   assign pslverr = pready && access_error;
   assign write_fire = pready && psel && penable && write_q && !access_error;
 
-  // SHIFT and MULT keep their contents through reset, so their write enable
-  // must not hang on it. The accepted write is posted to a flop without reset
-  // and lands at the next edge, from the request flops. A reset that falls as
-  // the write is accepted can only leave table_write_q metastable, and it has
-  // a whole cycle to settle before the tables take it.
+  // SHIFT and MULT keep their contents through reset, so nothing that reset
+  // changes may reach their write enable or data. The accepted write is posted
+  // with copies of the request registers as they stood before the accepting
+  // edge, which a reset or a master reset at that edge cannot disturb.
   always_ff @(posedge clk) begin
     table_write_q <= write_fire && sel_q inside {SEL_SHIFT, SEL_MULT};
+    table_shift_q <= sel_q == SEL_SHIFT;
+    table_slot_q  <= slot_q;
+    table_brow_q  <= shift_brow_q;
+    table_lane_q  <= shift_lane_q;
+    table_index_q <= mult_index_q;
+    table_data_q  <= wdata_q;
   end
 
   // a read set up while the write is posted returns the value written
-  assign table_forward = table_write_q && sel == sel_q && slot == slot_q &&
-      (sel == SEL_SHIFT ? shift_brow == shift_brow_q && shift_lane == shift_lane_q :
-       mult_index == mult_index_q);
+  assign table_forward = table_write_q && slot == table_slot_q && (table_shift_q ?
+      sel == SEL_SHIFT && shift_brow == table_brow_q && shift_lane == table_lane_q :
+      sel == SEL_MULT && mult_index == table_index_q);
 
   always_comb begin
     case (sel_q)
@@ -330,7 +343,7 @@ module fk_seq_regs
         live_rdata[CTRL_BUSY_BIT] = busy_now[slot_q] != '0;
       end
       SEL_SHIFT, SEL_MULT: begin
-        live_rdata = table_forward_q ? APB_DATA_W'(table_wdata_q) : table_rdata_q;
+        live_rdata = table_forward_q ? APB_DATA_W'(table_data_q) : table_rdata_q;
       end
       default: live_rdata = table_rdata_q;
     endcase
@@ -432,11 +445,11 @@ module fk_seq_regs
 
     // tables, not reset, written from flops only
     always_ff @(posedge clk) begin
-      if (table_write_q && slot_q == 1'(s) && sel_q == SEL_SHIFT) begin
-        shift_table[s][shift_brow_q][shift_lane_q] <= table_wdata_q[ADDR_W-1:0];
+      if (table_write_q && table_slot_q == 1'(s) && table_shift_q) begin
+        shift_table[s][table_brow_q][table_lane_q] <= table_data_q[ADDR_W-1:0];
       end
-      if (table_write_q && slot_q == 1'(s) && sel_q == SEL_MULT) begin
-        mult_table[s][mult_index_q] <= table_wdata_q[SYM_W-1:0];
+      if (table_write_q && table_slot_q == 1'(s) && !table_shift_q) begin
+        mult_table[s][table_index_q] <= table_data_q[SYM_W-1:0];
       end
     end
 
