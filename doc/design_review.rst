@@ -918,10 +918,9 @@ found, with the last row from the synthesis runs on the changed RTL.
        so every later frame on that slot would decode against a wrong code.
      - Serious
      - An accepted table write is posted to a flop without reset and lands
-       at the next edge from the request registers and a write data
-       register, none of which has a reset or takes an input that reset
-       changes. A read set up in the cycle after the write returns the
-       posted value. The interface chapter (section Reset) gives the
+       at the next edge from copies of the request's address and data, none
+       of which has a reset or takes an input that reset changes. A read set
+       up in the cycle after the write returns the posted value. The interface chapter (section Reset) gives the
        outcome, old value or value written, and tells software to write such
        an entry again when it saw no response.
      - ``make gls-race``: on the sequencer registers' netlist with delays,
@@ -930,3 +929,23 @@ found, with the last row from the synthesis runs on the changed RTL.
        every entry old or new (17 of 651 offsets failed before). ``make
        test`` on both builds, tests ``apb`` and ``apbquiet`` for reads right
        after writes.
+   * - 56
+     - Review of row 55. The first form of the posted write took its address
+       from the request registers at the landing edge. Those registers load
+       while ``psel`` is high, also at the accepting edge, so an APB master
+       reset by the same ``rst_n`` whose address moved in that edge's window
+       sent the write to another entry (a unit bench of the sequencer
+       registers, in RTL and on their netlist: SHIFT b1 j5 written with 30
+       landed in b1 j0). A write data register loaded at that edge had the
+       same fault, which the design before row 55 also had, as it wrote
+       ``pwdata`` straight into the table.
+     - Serious
+     - The accepting edge copies the request registers' address and write
+       data into registers loaded at every edge, which take the values held
+       since the setup phase, and the entry is written from the copies. The
+       same bench passed its 16 combinations of address, data, control and
+       slave reset skew on a copy with this form, and the chapter's text was
+       made exact on where the reset reaches the posted flop and on its
+       settling time.
+     - ``make gls-race`` on this form. The skew bench was run outside the
+       make targets and is not part of the project.
