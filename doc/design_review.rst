@@ -943,8 +943,8 @@ found, with the last row from the synthesis runs on the changed RTL.
      - The accepting edge copies the request registers' address and write
        data into registers loaded at every edge, which take the values held
        since the setup phase, and the entry is written from the copies. The
-       same bench passed its 16 combinations of address, data, control and
-       slave reset skew on a copy with this form, and the chapter's text was
+       same bench passed on this form (16 combinations of address, data,
+       control and slave reset skew, the reset sweep and power-up), and the chapter's text was
        made exact on where the reset reaches the posted flop and on its
        settling time.
      - ``make gls-race`` on this form. The skew bench was run outside the
