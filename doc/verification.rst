@@ -1097,6 +1097,19 @@ rules of the interface chapter, with the registers and the state before the
 write, every STATUS read against the state in its access cycle, and every
 DETECTS read against the detections of earlier cycles.
 
+Every state change is checked against the event cycles of the interface
+chapter (section Burst sequence). The testbench numbers the accepted samples
+from each restart and keeps their accept cycles. A crossing in SEARCH must
+come 15 cycles after the accept of input sample k_0 + 7, and every chip
+strobe 10 cycles after the accept of the input sample that completes the
+chip, which is the strobe's sample number plus 7. The changes out of ACQUIRE,
+PULL_IN and ESTIMATE must fall in the cycle of a strobe of chip 0, the end of
+a burst or a false detection in the cycle of a strobe of chip 63, and the
+change to PAYLOAD, with the load of the burst status registers, 16 cycles
+after the accept of the sample that completes chip 63. The changes made by
+CTRL.ENABLE must fall in the access phase of the write. The RESULT line of a
+test gives the number of these checks, chip strobes included.
+
 Port checker
 ~~~~~~~~~~~~
 
@@ -1363,6 +1376,12 @@ Results
        them false) and 133,549 beats. 132,869 beats had their latency
        checked: 132,789 were valid at exactly T_in + 57 with the buffer
        empty and 80 later behind pending beats, none early.
+   * - ``make test-demod-top`` (SEED = 7) and ``make test-demod-sweep
+       DEMOD_SWEEP_SEEDS="1 2 3 4"``, with the event cycle checks
+     - 26 of 26 passed at SEED = 7. On the four seeds 99 passed, 0 failed,
+       and 5 runs of ``short_bursts_mixed`` and ``short_bursts_close``
+       failed as listed known issues, none of them on an event cycle. The
+       130 runs made 3,780,373 event cycle checks.
    * - ``make test-demod-sweep`` (seeds 1 to 20, 22 tests each, with
        ``freq_floor``)
      - 440 of 440 passed, 0 failed, no listed known issue, in 8.8 minutes

@@ -284,6 +284,20 @@ module fk_demod_tb;
   longint symbol_gap_min = 0;
   int counter_reads = 0;
 
+  // event cycles of the burst sequence, counted from the acceptance of the deciding sample
+  localparam int ACCEPT_HISTORY = 4096;
+  localparam int STROBE_CYCLE = FRONT_DEPTH + TIMING_DEPTH;
+  localparam int PAYLOAD_CYCLE = SYMBOL_START_CYCLE + MARKER_CYCLE;
+  longint accept_history[ACCEPT_HISTORY];
+  int accept_count = 0;
+  longint detect_cycle = -1;
+  longint first_chip_cycle = -1;
+  longint last_chip_cycle = -1;
+  longint enable_write_cycle = -1;
+  longint load_cycle = -1;
+  dm_state_e state_before = STATE_IDLE;
+  int event_checks = 0;
+
   // stimulus
   int wave_next = 0;
   int ready_mode = 0;
@@ -430,6 +444,8 @@ module fk_demod_tb;
     rtl_burst_open = 1'b0;
     rtl_bursts.delete();
     rtl_detect_cycles.delete();
+    accept_count = 0;
+    state_before = STATE_IDLE;
   endfunction
 
   // model side, one sample in its detection cycle
@@ -762,6 +778,76 @@ module fk_demod_tb;
   endfunction
 `endif
 
+`ifndef FK_DEMOD_TB_NETLIST
+  function automatic longint accepted_at(sample_index_t index);
+    return accept_history[int'(index) % ACCEPT_HISTORY];
+  endfunction
+
+  function automatic void expect_event(string what, longint seen, longint want);
+    event_checks++;
+    if (seen != want) fail($sformatf("%s in cycle %0d, expected %0d", what, seen, want));
+  endfunction
+
+  // each state change against the cycle of the strobe, crossing or write that decides it
+  function automatic void check_event_cycles();
+    dm_state_e state;
+    longint change;
+    state = dut.ctrl_state;
+    change = cycle - 1;
+    if (state != state_before) begin
+      case (state_before)
+        STATE_IDLE: expect_event("IDLE to SEARCH", change, enable_write_cycle);
+        STATE_SEARCH: begin
+          if (state == STATE_ACQUIRE) expect_event("SEARCH to ACQUIRE", change, detect_cycle);
+          else expect_event("SEARCH to IDLE", change, enable_write_cycle);
+        end
+        STATE_ACQUIRE, STATE_PULL_IN, STATE_ESTIMATE: begin
+          expect_event($sformatf("state %0d to %0d", state_before, state), change,
+                       first_chip_cycle);
+        end
+        STATE_MARKER: begin
+          if (state == STATE_PAYLOAD) begin
+            expect_event("MARKER to PAYLOAD", change,
+                         last_chip_cycle + longint'(PAYLOAD_CYCLE - STROBE_CYCLE));
+            expect_event("status load", load_cycle, change);
+          end else begin
+            expect_event("end of a false detection", change, last_chip_cycle);
+          end
+        end
+        default: expect_event("end of a burst", change, last_chip_cycle);
+      endcase
+    end
+    state_before = state;
+
+    if (dut.u_ctrl.load_status) load_cycle = cycle;
+    if (dut.detect_ctrl_cross_s15.valid && state == STATE_SEARCH) begin
+      detect_cycle = cycle;
+      expect_event("detection", cycle,
+                   accepted_at(dut.detect_ctrl_cross_s15.index + sample_index_t'(MF_HALF)) +
+                   longint'(DETECT_EVENT_CYCLE));
+    end
+    if (dut.timing_all_chip_s10.valid) begin
+      if (dut.timing_all_chip_s10.chip == '0) first_chip_cycle = cycle;
+      if (dut.timing_all_chip_s10.chip == CHIP_INDEX_W'(CHIPS - 1)) last_chip_cycle = cycle;
+      expect_event("chip strobe", cycle,
+                   accepted_at(dut.timing_all_chip_s10.sample + sample_index_t'(MF_HALF)) +
+                   longint'(STROBE_CYCLE));
+    end
+    if (psel && penable && pready && pwrite && !pslverr && paddr[APB_ADDR_W-1:2] ==
+        ADDR_CTRL[APB_ADDR_W-1:2]) begin
+      enable_write_cycle = cycle;
+    end
+
+    // the sample accepted in the cycle of a restart is dropped
+    if (dut.ctrl_all_restart) begin
+      accept_count = 0;
+    end else if (s_axis_tvalid && s_axis_tready) begin
+      accept_history[accept_count % ACCEPT_HISTORY] = cycle;
+      accept_count++;
+    end
+  endfunction
+`endif
+
   // APB accesses as they complete, checked against the reference
   function automatic void apb_complete();
     int word;
@@ -841,6 +927,7 @@ module fk_demod_tb;
       taken = m_axis_tvalid && m_axis_tready;
 `ifndef FK_DEMOD_TB_NETLIST
       observe();
+      check_event_cycles();
       if (status_read_cycle == cycle - 1 && int'(dut.ctrl_state) != status_read_state) begin
         status_change_reads++;
       end

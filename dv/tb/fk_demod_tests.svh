@@ -206,11 +206,11 @@
                       "NOISE_SUM");
       apb_read_expect(ADDR_GAIN, APB_DATA_W'(status_burst.gain), 1'b0, "GAIN");
     end
-    $display("RESULT %s: %0d symbols and %0d bursts compared, %0d beats (%0d stand-ins), %0d detections, %0d false, %0d overflows, %0d latency checks (%0d behind pending beats), shortest symbol %0d cycles, %0d STATUS reads (%0d at a change), %0d cycles",
+    $display("RESULT %s: %0d symbols and %0d bursts compared, %0d beats (%0d stand-ins), %0d detections, %0d false, %0d overflows, %0d latency checks (%0d behind pending beats), shortest symbol %0d cycles, %0d STATUS reads (%0d at a change), %0d event cycle checks, %0d cycles",
              test_name, symbols_compared, bursts_compared, beats_out, stand_ins, count_detects,
              count_false, count_overflows, dut.u_demod_check.latency_checked,
              dut.u_demod_check.latency_late, symbol_gap_min,
-             status_reads, status_change_reads, cycle);
+             status_reads, status_change_reads, event_checks, cycle);
     if (errors != 0) begin
       $display("TEST %s FAILED with %0d errors", test_name, errors);
       $fatal(1, "fk_demod_tb: failed");
