@@ -185,6 +185,56 @@ preamble that arrives while the block is busy with a burst is not acted on.
 A burst returns to IDLE instead of SEARCH when CTRL.ENABLE is clear at its
 end.
 
+Event cycles
+~~~~~~~~~~~~
+
+Every event of a burst falls a fixed number of cycles after the acceptance of
+the input sample that decides it, whatever the gaps in the input, the timing
+offset and the clock offset. Filtered sample n is complete with input sample
+n + 7. A chip with on-time instant t is complete with input sample
+floor(t) + 10, and a repetition or symbol is complete with its chip 63, that
+is with its sample k_last (see Latency). The cycle of an event is the one in
+which the state changes, the registers are loaded or the counter counts.
+STATUS and the burst status registers show the new value from the next
+cycle, as the counters do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Deciding input sample
+     - Cycles after its acceptance
+   * - Detection at filtered sample n_0, SEARCH to ACQUIRE. The
+       configuration is sampled and DETECTS counts.
+     - n_0 + 7
+     - 15
+   * - ACQUIRE to PULL_IN
+     - The one that completes chip 0 of repetition 0
+     - 10
+   * - PULL_IN to ESTIMATE
+     - The one that completes chip 0 of repetition P
+     - 10
+   * - ESTIMATE to MARKER
+     - The one that completes chip 0 of repetition P + K_a
+     - 10
+   * - MARKER to PAYLOAD. FREQ_EST, AMPLITUDE, NOISE_SUM and GAIN are
+       loaded.
+     - k_last of payload symbol 0
+     - 16
+   * - End of a false detection, MARKER to SEARCH or IDLE. FALSE_DETECTS
+       counts.
+     - k_last of repetition P + K_a after a failed signal test, or of
+       repetition R + 2 after the marker timeout
+     - 10
+   * - End of a burst, PAYLOAD to SEARCH or IDLE. BURSTS counts.
+     - k_last of symbol N - 1, or when N is 1 of the repetition after
+       symbol 0
+     - 10
+
+The state changes that CTRL.ENABLE makes are tied to the write. IDLE changes
+to SEARCH in the access phase of the write that sets ENABLE, and SEARCH to
+IDLE in the access phase of the write that clears it.
+
 Registers
 ---------
 
@@ -415,9 +465,10 @@ Where requests meet
      - The sum rule is checked against the registers, not against the values
        a running burst sampled.
    * - THRESH written while the detector runs
-     - A sample accepted 16 cycles or more before the write's access phase is
-       tested against the old value, a sample accepted after it against the
-       new one. The order is free for the samples in between.
+     - Filtered sample n is tested against the old value when its input
+       sample n + 7 was accepted 16 cycles or more before the write's access
+       phase, and against the new value when n + 7 is accepted after it. The
+       order is free for the samples in between.
    * - A read of STATUS in the cycle the state changes
      - Returns the old state.
    * - A read of FREQ_EST, AMPLITUDE, NOISE_SUM or GAIN in the cycle they
