@@ -129,7 +129,7 @@ sees the blocks through `sw/fk_nbldpc_regs.h` and `sw/fk_demod_regs.h`.
 | `make mutants` | The deliberate faults of `dv/mutants/table.rst`, thirty of the decoder and thirty-one of the demodulator, each against its test |
 | `make sim-event VARIANT=gf32` | The top-level tests `smoke`, `stall` and `errframes` with every bound checker in the event-driven simulator |
 | `make sim-event-dm` | The demodulator's output and control unit testbenches with their bound checkers in the event-driven simulator |
-| `make synth` | Synthesis and timing of both decoder builds and of the demodulator at 96 MHz, slow corner |
+| `make synth` | Synthesis and timing of both decoder builds and of the demodulator at 96 MHz, slow corner. It fails when a build's worst setup slack after repair leaves less than the 1 ns layout margin |
 | `make pnr` | Synthesis and layout of the reduced gf32 top, the gf64 input buffer, the gf64 VN lane and CN unit and the whole demodulator at the slow and fast corners, the equivalence check of each routed netlist, `make gls` on both builds and `make gls-dm` |
 | `make gls VARIANT=gf32` | The test `smoke` on the synthesized full netlist in the event-driven simulator, started from X, with the check that the control outputs are known in and after reset |
 | `make gls-race` | A fall of `rst_n` swept across SHIFT and MULT writes on the synthesized sequencer registers, with slow-corner delays and timing checks, and the paths from `rst_n` to the code slot tables; not part of CI |
