@@ -361,7 +361,8 @@ values and restarts the sequence number at 0. SHIFT and MULT keep their
 contents, and ``rst_n`` may fall at any instant, also during a write. A SHIFT
 or MULT write that ``rst_n`` meets in its access phase leaves its entry with
 either the old value or the value written, and every other entry keeps its
-value. After a reset that may have met a SHIFT or MULT write, software
+value. This holds also for a write that the slot's VALID or BUSY would
+refuse, because reset clears both. After a reset that may have met a SHIFT or MULT write, software
 writes that entry again. An input frame whose beats were cut by reset must be sent
 again from its first beat.
 
