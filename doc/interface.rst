@@ -276,11 +276,13 @@ Each code slot s (0 or 1) occupies 8 KiB from base B = 0x2000 + s x 0x2000.
 
 SHIFT and MULT are not reset. An entry that was never written holds an unknown
 value of its field's width, so a shift can be Z or more and a multiplier can
-be 0. A shift of Z or more is taken modulo Z. A frame decoded from a slot with
-such entries still runs its layers and
-completes in order, with its status beat at the latency of the formula and the
-beat count of its GEOM. Its decisions and CONVERGED are undefined, and ITERS
-and LAYER give the layers it ran. No other frame or slot is affected.
+be 0. A frame decoded from a slot with such entries still runs its layers and
+completes in order, with its status beat at the latency of the formula, a
+shift of Z or more taken modulo Z, and the beat count of its GEOM. ITERS and
+LAYER give the layers it ran. Its decisions and CONVERGED are undefined if an
+entry it uses is out of range (a shift of Z or more or a multiplier of 0).
+Never-written entries within range are used as they read back. No other frame
+or slot is affected.
 
 A slot is busy from the cycle its first beat is accepted, for a frame that
 found the slot VALID, until that frame's status beat is accepted. Slot writes
@@ -315,8 +317,11 @@ Where requests meet
        accepted. A write in that same cycle is not seen by that frame.
    * - ERROR cleared in the cycle a flag is set
      - The flag stays set.
-   * - A counter read in the cycle it increments
-     - The read returns the old value.
+   * - A read whose access phase is in the cycle in which a frame event
+       changes the register (BUSY by a first beat or a status beat, ERROR by
+       a tlast beat, a counter by its event)
+     - The read returns the value from before the event. A read whose setup
+       phase is in that cycle returns the new value.
 
 Frame start
 -----------
@@ -328,9 +333,17 @@ has read it, and a frame that is not decoded frees its slot when its tlast beat
 is accepted.
 
 A beat with ``s_axis_tlast`` high is accepted only when the decoder can start
-the frame: the previous frame has issued its last layer or stopped, and fewer
-than two frames are waiting for or in output. In other cycles such a beat is
-held with ``s_axis_tready`` low. This holds for every frame, decoded or not.
+the frame. A held tlast beat is accepted in the first cycle in which both
+hold: there is no previous frame since reset, or the previous frame was not
+decoded, or its last layer (layer Imax x M - 1, which can be one of the dead
+layers after a stop) issued in an earlier cycle, or c_t + 7 has come for its
+terminating layer t; and fewer than two frames wait for or are in output, a
+frame leaving that count in the cycle after its status beat is accepted. In
+other cycles such a beat is held with ``s_axis_tready`` low. This holds for
+every frame, decoded or not.
+
+A beat that is neither a first beat nor a tlast beat is accepted whenever the
+ports are open.
 
 Errors
 ------
@@ -406,5 +419,7 @@ cycles.
      - 1,300
      - 2,400
 
-The output frame's later beats follow one a cycle while ``m_axis_tready`` is
+A frame that is not decoded has its status beat valid in cycle
+max(T_L + 5, S_p + 1), with T_L the cycle its tlast beat is accepted. The
+output frame's later beats follow one a cycle while ``m_axis_tready`` is
 high.
