@@ -15,9 +15,12 @@ module fk_cn_store
 
   logic [CN_MSG_W-1:0] read_data_s1;
 
+  // The depth is the full row address, which the macro holds anyway, so the
+  // wrapper's range gate leaves the read data path into the lanes. Rows past
+  // M_MAX are never addressed.
   fk_ram_1r1w #(
       .WIDTH(CN_MSG_W),
-      .DEPTH(M_MAX)
+      .DEPTH(2 ** CN_ROW_W)
   ) u_ram (
       .clk    (clk),
       .wr_en  (cn_store_write_s7.valid),
