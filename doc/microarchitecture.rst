@@ -434,7 +434,8 @@ Memories
      - flops, 30 x 31 x 224 bits
      - flops, 16 x 63 x 448 bits
    * - CN store
-     - 2^CN_ROW_W words of ``cn_msg_t``, of which the M max rows are used
+     - 128 (gf32) or 256 (gf64) words of ``cn_msg_t``, of which the M max
+       rows are used
      - two-port macros, 128 x 258 bits
      - two-port macros, 256 x 304 bits
    * - Decision arrays
@@ -464,10 +465,10 @@ set up in the cycle after the write returns the posted value
 write is accepted only while its slot is neither VALID nor busy, and VALID is
 set by a later transfer.
 
-The CN store is as deep as its row address, which the macros hold anyway, so
-no word is past its end and the wrapper's range gate on the read data folds
-away. That gate sat on the path from the macro's output into the recovery of
-every lane.
+The CN store has as many words as its row address can name, which one row of
+256-word macros holds. The macro wrapper puts a range gate on the read data
+only where an address can pass the end, so the CN store's read data goes from
+the macros to the lanes with no gate. Rows from M max up are never addressed.
 
 Within a frame the CN store reads row m in S0 and writes it in S7 of the same
 layer one iteration later, at least M - 7 cycles apart. The two ports can meet
