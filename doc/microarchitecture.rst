@@ -434,10 +434,9 @@ Memories
      - flops, 30 x 31 x 224 bits
      - flops, 16 x 63 x 448 bits
    * - CN store
-     - 128 (gf32) or 256 (gf64) words of ``cn_msg_t``, of which the M max
-       rows are used
-     - two-port macros, 128 x 258 bits
-     - two-port macros, 256 x 304 bits
+     - M max words of ``cn_msg_t``
+     - two-port macros, 124 x 258 bits
+     - two-port macros, 252 x 304 bits
    * - Decision arrays
      - 2 x Nb max banks of Z symbols
      - flops, 2 x 4,650 bits
@@ -464,11 +463,6 @@ set up in the cycle after the write returns the posted value
 (``table_forward_q``). No frame reads a table in that cycle, because a table
 write is accepted only while its slot is neither VALID nor busy, and VALID is
 set by a later transfer.
-
-The CN store has as many words as its row address can name, which one row of
-256-word macros holds. The macro wrapper puts a range gate on the read data
-only where an address can pass the end, so the CN store's read data goes from
-the macros to the lanes with no gate. Rows from M max up are never addressed.
 
 Within a frame the CN store reads row m in S0 and writes it in S7 of the same
 layer one iteration later, at least M - 7 cycles apart. The two ports can meet

@@ -31,7 +31,7 @@ module fk_ram_1r1w #(
   logic [      PAD_W-1:0] rd_data_pad;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WIDE_ADDR_W-1:0] rd_row_q;
-  logic                   rd_in_range;
+  logic                   rd_in_range_q;
 
   assign wr_addr_wide = WIDE_ADDR_W'(wr_addr);
   assign rd_addr_wide = WIDE_ADDR_W'(rd_addr);
@@ -86,34 +86,20 @@ module fk_ram_1r1w #(
     end
   end
 
+  // An address past the end reads zero, as in the behavioral wrapper, so the
+  // unwritten words of the last tile never reach the reader.
   always_ff @(posedge clk) begin
     if (rd_en) begin
       rd_row_q <= rd_addr_wide >> TILE_ADDR_W;
+      rd_in_range_q <= 32'(rd_addr) < DEPTH;
     end
-  end
-
-  // An address past the end reads zero, as in the behavioral wrapper, so the
-  // unwritten words of the last tile never reach the reader. A depth that
-  // fills its address has no such address and no gate on the read data.
-  if (DEPTH < 2 ** ADDR_W) begin : g_range
-    logic rd_in_range_q;
-
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_in_range_q <= 32'(rd_addr) < DEPTH;
-      end
-    end
-
-    assign rd_in_range = rd_in_range_q;
-  end else begin : g_full
-    assign rd_in_range = 1'b1;
   end
 
   // row select
   always_comb begin
     rd_data_pad = '0;
     for (int row = 0; row < ROWS; row++) begin
-      if (rd_in_range && (rd_row_q == WIDE_ADDR_W'(row))) begin
+      if (rd_in_range_q && (rd_row_q == WIDE_ADDR_W'(row))) begin
         rd_data_pad = rd_data_row[row];
       end
     end
