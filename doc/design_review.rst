@@ -950,24 +950,21 @@ found, with the last row from the synthesis runs on the changed RTL.
      - ``make gls-race`` on this form. The skew bench was run outside the
        make targets and is not part of the project.
    * - 57
-     - With the table write posted, ``make synth`` on gf64 missed the 1 ns
-       layout margin by 0.003 ns, on the CN store's read into the VN lanes'
-       recovery (``c2v_rest_s2``). The macro wrapper gated every read data
-       bit with a registered range flag, so that an address past the end
-       reads zero. Sizing the CN store to its whole row address alone did not
-       remove the gate: a review that synthesized the store alone found the
-       flag kept as a register loaded with a constant, and the gate still on
-       every bit. The full gf64 build had met the margin by 0.04 ns in that
-       state, which was the tool's variation and not the change.
+     - With the table write posted, ``make synth`` on gf64 leaves 0.997 ns of
+       setup slack against the clock after repair, 0.003 ns short of the
+       1 ns layout margin, on the CN store's read into the VN lanes'
+       recovery (``c2v_rest_s2``). The tree before gave 1.110 ns on the same
+       path, so the change elsewhere moved the tool's result and not the
+       path. The macro wrapper gates every read data bit with a registered
+       range flag, so that an address past the end reads zero.
      - Minor
-     - The CN store has as many words as its row address can name (128 and
-       256, in the same macros), and the macro wrapper builds the range flag
-       only where an address can pass the end, so the store's read data
-       reaches the lanes with no gate. The store asserts that no read or
-       write row reaches M max, which the wrapper's own address checks can
-       no longer see. The demodulator's wrappers of a full depth lose their
-       gates the same way.
-     - ``make synth`` on both builds and the demodulator, ``make pnr`` of
-       the gf32 top and the demodulator with their equivalence checks, and
-       ``make gls`` on both builds and ``make gls-dm``. ``make test`` on both
-       builds for the row assertions.
+     - Not fixed, listed. Two attempts were made and taken back. Sizing the
+       CN store to its whole row address gave 1.040 ns on the full build,
+       but a synthesis of the store alone showed the flag kept as a
+       register loaded with a constant and the gate still on every bit, so
+       the gain was the tool's variation. Building the flag only where an
+       address can pass the end did remove the gate (gf32 1.090 ns), but on
+       gf64 the estimate then scheduled the macros' clock 0.83 ns late and
+       the path ended at 0.710 ns.
+     - ``make synth`` on each of the three states, on both builds, and the
+       unit synthesis of the CN store outside the make targets.
