@@ -369,9 +369,8 @@ Decoder:
   without wires and with the internal reset unbuffered, so its race window
   (7.6 to 9.4 ns before the edge that ends the write's access phase) is not
   the laid-out top's. A metastable posted table write is settled at once by
-  the testbench, and ten bits of the GEOM and RECOVER read register, which
-  has no reset, are reached from `rst_n` (verification chapter, section Reset
-  race of the code slot tables).
+  the testbench, so the settling time within the cycle is argued, not
+  simulated.
 - The equivalence check of the gf32 top's routed netlist was not decided
   on this RTL: the first check was stopped by the kernel for want of memory
   while other runs shared the machine, and the second had not ended when
@@ -466,16 +465,21 @@ Decoder:
   after the first cycle.
 - The synthesis tool warns of a multiplexer in front of a register it takes
   for the first stage of a synchronizer, on both builds (the warning is named
-  in `tools/README.rst`). The warning comes from the port gate `ports_open`
-  through `s_axis_tready`: it goes away when the gate is tied high or left
-  out of `s_axis_tready`, and stays when the rst_n false path, `s_axis_tlast`
-  in `s_axis_tready`, the FRAMES_IN count or the input slot release is taken
-  out (runs of the reduced gf32 build). The register has not been named. These runs predate
-  the qualification of the gate by the synchronized reset level, and the
-  warning has not been looked for since. By reading the design no hazard
-  follows, because `ports_open` falls only with the internal reset, which
-  clears the registers behind it at the same time, and rises on a clock
-  edge.
+  in `tools/README.rst`), and still does on this RTL. Earlier runs of the
+  reduced gf32 build traced it to the port gate `ports_open` through
+  `s_axis_tready`: it went away when the gate was tied high or left out of
+  `s_axis_tready`. The tool does not name the register. A fall of `rst_n`
+  reaches the registers behind the gate without a clock edge, which is safe
+  for a register that reset clears and for one whose contents reset drops,
+  but not for one that keeps its contents through reset. The code slot
+  tables were the only such registers, and they had that fault
+  (design-review row 55). On the full synthesized netlists of this RTL no
+  path from `rst_n` reaches a data pin of a table register (10,500 pins on
+  gf32 and 12,864 on gf64, a timing query with the clear arcs counted and
+  no false path, run outside the make targets), so the warning cannot point
+  at one of them. No other register without reset holds state that the
+  specification keeps through reset (by reading `rtl/`, with a netlist query
+  of the sequencer registers and of the demodulator).
 - Area is 34.5 mm² (gf32) and 60.8 mm² (gf64), mostly flops of the
   a posteriori memory and input slots, which the microarchitecture keeps in
   flops so a read register can take a same-edge write.
