@@ -1072,7 +1072,7 @@ defaults of the target (SEED = 11, -12 to 1 ns in steps of 20 ps).
      - This tree
      - RTL before the posted write
    * - Cells of the unit netlist
-     - 50,212
+     - 50,160
      - 50,326
    * - Table data pins reached from ``rst_n``
      - none of 10,500
@@ -1081,18 +1081,20 @@ defaults of the target (SEED = 11, -12 to 1 ns in steps of 20 ps).
      - 651, 0
      - 651, 17 (from -9.36 to -8.30 ns)
    * - Raced entries old, new, unknown
-     - 434, 868, 0
+     - 446, 856, 0
      - 299, 981, 22
    * - Violations on table registers
      - 0
      - 56 (31 SHIFT, 25 MULT)
    * - Violations on the posted write, settled to 0 and to 1
-     - 14, at the 7 offsets from -7.76 to -7.64 ns, 10 and 4
+     - 14, at the 7 offsets from -7.64 to -7.52 ns, 10 and 4
      -
 
-On this tree ``make gls-race GLS_RACE_SEED=1 GLS_RACE_STEP_PS=10`` and the
-same with seeds 2 and 3 also passed, 1,301 offsets each, with 30 settled
-writes per run. On the RTL before the posted write a run with the cell
+On the first form of the posted write, which took the table address from the
+request registers at the landing edge (design-review row 56), ``make
+gls-race GLS_RACE_SEED=1 GLS_RACE_STEP_PS=10`` and the same with seeds 2 and
+3 also passed, 1,301 offsets each, with 30 settled writes per run. Those
+runs were not made again on this tree. On the RTL before the posted write a run with the cell
 models' notifiers at rest instead of X left 10 entries neither old nor new.
 Most read 31, which is Z for a shift, for example a shift of 3 written with
 28.
@@ -1105,7 +1107,7 @@ The test has these limits:
   laid-out top it lies elsewhere. The fan-in result does not depend on the
   delays.
 - The settling time of a metastable ``table_write_q`` is not simulated. The
-  forced value takes effect at once, and the whole cycle that the
+  forced value takes effect at once, and the settling time that the
   microarchitecture gives it is an argument, not a result of this test.
 - Ten bits of ``table_rdata_q``, the read data of GEOM and RECOVER, which
   has no reset, have data pins reached from ``rst_n`` through the
