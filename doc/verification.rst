@@ -1103,7 +1103,7 @@ The test has these limits:
 
 - The netlist is not placed. Its delays are the cells' at their pin loads,
   without wires, and one gate drives the internal reset of every register
-  (about 7.4 ns), so the race window lies 7.6 to 9.4 ns before the edge. In a
+  (about 7.4 ns), so the race window lies 7.5 to 9.4 ns before the edge. In a
   laid-out top it lies elsewhere. The fan-in result does not depend on the
   delays.
 - The settling time of a metastable ``table_write_q`` is not simulated. The

@@ -367,7 +367,7 @@ Decoder:
 
 - `make gls-race` runs on the sequencer registers' netlist before layout,
   without wires and with the internal reset unbuffered, so its race window
-  (7.6 to 9.4 ns before the edge that ends the write's access phase) is not
+  (7.5 to 9.4 ns before the edge that ends the write's access phase) is not
   the laid-out top's. A metastable posted table write is settled at once by
   the testbench, so the settling time within the cycle is argued, not
   simulated.
