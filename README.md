@@ -227,25 +227,23 @@ decisions satisfy every check.
 
 | Figure (`make synth`, slow corner, 96 MHz) | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.020 ns (release 1.1: +1.008 ns) | +1.110 ns (release 1.1: +1.007 ns) | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.36 ns (input slots' first-touch read, `read_entry_s1` to `ingest_vn_llr_s2`) | -1.40 ns (CN store read to the VN lane's S1 recovery, `c2v_rest_s2`) | |
-| Critical path after repair | VN lane S2 (`first_s2` to `total_min_s3`) | | |
-| Cells (registers), area | 2.20 M (368 k), 35.5 mm² | 3.08 M (565 k), 61.6 mm² | |
-| Run time, peak memory | 10 minutes on 8 threads, 6.5 GB, on a loaded machine | 13 minutes on 8 threads, 9.8 GB, on a loaded machine | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.020 ns (release 1.1: +1.008 ns) | +0.997 ns, 0.003 ns short of the margin (release 1.1: +1.007 ns) | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.47 ns (input slots' first-touch read, `read_entry_s1` to `ingest_vn_llr_s2`) | -1.65 ns (VN lane S2, `first_s2` to `total_min_s3`) | |
+| Critical path after repair | input slots' first-touch read (`read_slot_s1` to `ingest_vn_llr_s2`) | CN store read to the VN lane's S1 recovery (`c2v_rest_s2`) | |
+| Cells (registers), area | 2.21 M (368 k), 35.7 mm² | 3.08 M (565 k), 61.5 mm² | |
+| Run time, peak memory | 136 s on 4 threads, 6.4 GB, on a loaded machine | 193 s on 4 threads, 9.2 GB, on a loaded machine | |
 
-These synthesis runs were made on the decoder RTL of this tree. The
-synthesis constraints hold 1 ns of the period back as setup uncertainty, so
-that a path that meets there keeps that much for layout. The tool spends any
-slack beyond that margin on area. With Q' of 7 bits for the update both
-builds had ended 0.02 ns (gf32) and 0.01 ns (gf64) short of the margin, on
-the CN store's read into the VN lane's S1 recovery. That recovery now forms
-its rest value from the stored fields rather than from entry L's selected
-value, and on gf32 the input slots' first-touch read selects its bank entry
-from a one-hot register loaded a stage earlier (929 registers), with no
-cycle changed (design-review row 52). The gf32 margin is thin: the next
-paths are the VN lane's S2 and the input slots' multiplier read at +0.02 ns
-with the margin held back, and the APB read of the code slot tables is at
-+0.07 ns.
+These synthesis runs were made on the decoder RTL of this tree, and `make
+synth` fails on gf64 for its margin. The synthesis constraints hold 1 ns of
+the period back as setup uncertainty, so that a path that meets there keeps
+that much for layout. The tool spends any slack beyond that margin on area,
+so a change anywhere in the design moves the result of a path it does not
+touch. The posted table write moved gf64 from +1.110 to +0.997 ns on the CN
+store's read into the VN lanes' recovery, and the two attempts at that path
+gave +1.040 and +0.710 ns and were taken back (design-review row 57). The
+gf32 margin is thin too: the next paths are the input slots' first-touch
+read at +0.02 ns and the APB read of the code slot tables at +0.11 ns, with
+the margin held back.
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
@@ -401,18 +399,17 @@ Decoder:
   of 1 the decoder leaves 1 of the 1,008 decisions wrong, where offset 0
   decodes the burst. The chain FER at 1.4 dB is several percent, so one
   burst that fails there is expected.
-- `make synth` keeps the 1 ns margin for layout by 0.02 ns on gf32 and
-  0.11 ns on gf64, from one synthesis run each on this RTL. Because the
-  synthesis tool trades the slack beyond the margin for area, a later run or
-  a change elsewhere can land the other side of it. The APB read of the code
-  slot tables (`paddr` to `table_rdata_q`, a port path) moves with changes
-  that do not touch it: on gf64 +0.18, -0.28 (an intermediate state), +0.08,
-  +0.32 and +0.21 ns, and on gf32 from +0.30 to +0.07 ns with this RTL's
-  change, with the margin held back.
-- Before the tool's repair the netlists miss by 2.36 ns (gf32, the input
+- gf64 misses the 1 ns layout margin of `make synth` by 0.003 ns: +0.997 ns
+  against the clock after repair, on the CN store's read into the VN lanes'
+  recovery, so `make synth` fails. The clock itself is met, and the full
+  gf64 build is not laid out. Two attempts at the RTL of that path were
+  taken back (design-review row 57). Because the synthesis tool trades the
+  slack beyond the margin for area, a change elsewhere moves the result:
+  the same path gave +1.110 ns on the tree before the posted table write.
+  gf32 keeps the margin by 0.02 ns.
+- Before the tool's repair the netlists miss by 2.47 ns (gf32, the input
   slots' first-touch read, whose one-hot select registers drive about 60
-  loads each before repair) and 1.40 ns (gf64, the CN store's read into the
-  VN lane's S1 recovery). These are logic paths, not pure fan-out nets.
+  loads each before repair) and 1.65 ns (gf64, the VN lane's S2). These are logic paths, not pure fan-out nets.
 - The test `offsets` interleaves frames of two slots at different nonzero
   offsets. On this tree's RTL it was run on gf64 (seeds 1 to 5 and 11); on
   gf32 only against the model and RTL before Q' of 7 bits for the update
