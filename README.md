@@ -247,10 +247,12 @@ the margin held back.
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
-without fill and decap cells. The gf32 top, the gf64 VN lane and both
-gate-level runs below were made on the decoder RTL of this tree. The gf64
-input buffer and CN unit, whose RTL Q' of 7 bits did not change, come from
-the `make pnr` run on release 1.1. The input buffer, which had routed at 30 %
+without fill and decap cells. The gf32 top, which holds the code slot
+registers, and both gate-level runs below were made on the decoder RTL of
+this tree. The gf64 VN lane comes from the tree before the posted table
+write, whose change does not reach it, and the gf64 input buffer and CN
+unit, whose RTL Q' of 7 bits did not change either, from the `make pnr` run
+on release 1.1. The input buffer, which had routed at 30 %
 utilization on the release 1.0 RTL, overflowed in global routing on the
 release 1.1 RTL, and was laid out again at 25 %, the figure that
 `syn/config.mk` now gives it. The runs shared the machine with other jobs,
@@ -258,14 +260,14 @@ so their run times are upper figures.
 
 | Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | gf64 VN lane `fk_vn_lane` | gf64 CN unit `fk_cn_unit`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- | --- | --- |
-| Cells (registers), SRAM macros | 346 k (52 k), 4 x 2P 256x32 | 49 k (2.8 k), 48 x 1P 64x64 | 31 k (1.75 k), none | 64 k (3.5 k), none | |
-| Cell area, of which macros; die | 5.57 mm², 0.39 mm²; 3.14 x 3.14 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.35 mm²; 0.80 x 0.80 mm | 0.76 mm²; 1.19 x 1.19 mm | |
+| Cells (registers), SRAM macros | 352 k (52 k), 4 x 2P 256x32 | 49 k (2.8 k), 48 x 1P 64x64 | 31 k (1.75 k), none | 64 k (3.5 k), none | |
+| Cell area, of which macros; die | 5.58 mm², 0.39 mm²; 3.14 x 3.14 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.35 mm²; 0.80 x 0.80 mm | 0.76 mm²; 1.19 x 1.19 mm | |
 | Unrouted nets, router violations | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.27 / +3.25 ns | +0.77 / +2.74 ns | +1.71 / +5.03 ns | +2.20 / +3.44 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.38 / +0.16 ns | +0.29 / +0.13 ns | +0.34 / +0.17 ns | +0.32 / +0.16 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +4.34 / +0.91, +7.90 / +0.37 ns | +1.58 / +1.23, +5.00 / +0.70 ns | +7.43 / +0.33, +7.37 / +0.41 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
-| Equivalence of the routed netlist with its RTL | not decided on this RTL (a first check was stopped by the kernel for want of memory, a second had not ended when this README was written); proved with 1,398 compare points on the RTL before the timing change of design-review row 52 | proved, 15,160 compare points, 48 macros at their pins | proved, 838 compare points | proved, 234 compare points | proved |
-| Flow run time, largest step's memory | 17 minutes, 3.0 GB | 14 minutes, 1.6 GB | 3 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
+| Worst setup slack, slow / fast | +1.35 / +3.84 ns | +0.77 / +2.74 ns | +1.71 / +5.03 ns | +2.20 / +3.44 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.34 / +0.16 ns | +0.29 / +0.13 ns | +0.34 / +0.17 ns | +0.32 / +0.16 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +4.05 / +0.97, +7.78 / +0.40 ns | +1.58 / +1.23, +5.00 / +0.70 ns | +7.43 / +0.33, +7.37 / +0.41 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
+| Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, in 88 s and 4.4 GB | proved, 15,160 compare points, 48 macros at their pins | proved, 838 compare points | proved, 234 compare points | proved |
+| Flow run time, largest step's memory | 5 minutes, 3.1 GB | 14 minutes, 1.6 GB | 3 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
 
 | Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.20 M cells) | gf64, full netlist (3.08 M cells) | Target |
 | --- | --- | --- | --- |
@@ -369,12 +371,6 @@ Decoder:
   the laid-out top's. A metastable posted table write is settled at once by
   the testbench, so the settling time within the cycle is argued, not
   simulated.
-- The equivalence check of the gf32 top's routed netlist was not decided
-  on this RTL: the first check was stopped by the kernel for want of memory
-  while other runs shared the machine, and the second had not ended when
-  this README was written. The gf32 top was proved on the RTL before the
-  recovery's timing change, and the gf64 VN lane, which holds that change,
-  was proved on this RTL.
 
 - gf64 misses the error-rate target by 0.01 dB: with Q' of 7 bits for the
   update and its tables' offset of 1 it crosses FER 1e-2 at 1.29 dB against
@@ -432,8 +428,7 @@ Decoder:
   30 % utilization it routed on the release 1.0 RTL and overflowed near its
   ports on this tree, whose code slots are three bits wider a slot, so it is
   now laid out at 25 %.
-- Hold at the fast corner is +0.16 ns on the gf32 top (a CN store macro's
-  address pin), +0.13 ns on the gf64 input buffer, +0.17 ns on the gf64 VN
+- Hold at the fast corner is +0.16 ns on the gf32 top (a CN unit register), +0.13 ns on the gf64 input buffer, +0.17 ns on the gf64 VN
   lane and +0.16 ns on the CN unit, positive but under the 0.2 ns that
   repair aims for.
 - The equivalence check proves each routed netlist, but a gate changed deep
