@@ -177,8 +177,10 @@ demodulator's threshold test uses a held energy and its marker test looks
 one repetition ahead. The VN lane's recovery and the gf32 input slots were
 then restructured for timing with no cycle changed, and tests were added
 for short bursts, bursts after a stronger one, the marker test's bounds and
-the demodulator's saturations. Each table says which figures were measured
-again on this tree.
+the demodulator's saturations. The code slot tables now take each write
+one cycle after its access phase, from registers that reset cannot reach,
+so that a reset at any instant leaves every entry old or new. Each table
+says which figures were measured again on this tree.
 
 ### Decoder
 
