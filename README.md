@@ -449,6 +449,15 @@ Decoder:
   equivalent on the scaler alone.
 - SEQ wrapping at 2^16 and the counters at 2^32 have no top-level test (the
   verification plan gives the reasons).
+- The testbench checks that a held tlast beat is not accepted before its
+  frame can start, not that it is accepted in exactly the cycle that the
+  interface chapter gives, and it does not check that a frame not decoded
+  has its status beat in cycle max(T_L + 5, S_p + 1). A probe outside the
+  project compared both on 15 tests of each build at SEED = 11 (140 and 139
+  tlast beats, 28 such frames on each) and found no difference. No test
+  reads ERROR or BUSY in the cycle of a frame event, and no frame from a
+  slot with never-written entries is given to the model, even when every
+  entry it uses is in range.
 - The formal proofs run at small sizes (GF(8), Z = 5, four lanes, and for
   the gf64 input buffer GF(64), Z = 3, up to three lanes). The input
   buffer's proofs follow a symbol from `s_axis_tdata` to the first-touch read
