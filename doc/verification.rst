@@ -135,6 +135,17 @@ also compared with the model's on every good frame.
    * - ``unwrittenmult``
      - The same with every SHIFT entry of the full code written and no MULT
        entry, so that only the multipliers are unknown.
+   * - ``shiftwrap``
+     - Frames of random channel values from slot 0 at GEOM 4 x 4, with
+       SHIFT[3][0] at Z and every other entry in use written, between good
+       frames of the small code on slot 1, at the full input rate with the
+       sink ready. The APB refuses Z, so the testbench deposits it into the
+       table after reset and reads it back. With s[2][0] = 1 the last layer
+       of block row 2 and the first of block row 3 share symbol 0 of column
+       block 0 once the shift is taken modulo Z. No other lane meets at
+       that boundary, and issue must stall there for the full hazard span
+       (d_3Z - d_(3Z-1) = 7), which the test checks on every frame from
+       slot 0.
    * - ``midsize``
      - Codes of 17 x 3 and 11 x 4 blocks (gf32) and of 9 x 4 and 9 x 3 blocks
        (gf64) on the two slots, with noiseless and noisy frames on random
@@ -209,6 +220,13 @@ sequencer checker's lane address property (``a_lane_addr`` in
 modulo Z when a frame takes it, as the interface specification says, and the
 test passes on both builds. On gf64 with SEED = 11 no shift that was never
 written read back as Z or more, so the case is reached on gf32 only.
+
+The test ``shiftwrap`` fails on both builds, and is a listed known issue. In
+every stall into block row 3 the sequencer checker's ``a_stall_on_hazard``
+and ``a_stall_on_hazard_expr`` fail, because at a block-row wrap the checker
+forms the next layer's lane address from the shift as the table holds it,
+while the sequencer takes it modulo Z. The checker therefore finds no hazard
+behind a stall that the latency formula requires.
 
 With SEED = 3 or 6, gf32 ``smoke`` used to fail in the first clock cycle,
 with ``m_axis_tvalid`` (and with SEED = 3 ``s_axis_tready`` and ``pready``)

@@ -2121,6 +2121,100 @@ task automatic test_unwrittenmult();
   end_unwritten(small_code, full_code, unknown_frames);
 endtask
 
+// Frames from slot 0 with SHIFT[3][0] = Z, which the APB refuses and a never-written entry can
+// hold. With s[2][0] = 1 the last layer of block row 2 and the first of block row 3 meet on
+// symbol 0 of column block 0 once the shift is taken modulo Z, so issue stalls there.
+task automatic test_shiftwrap();
+  int small_code;
+  int nb;
+  int mb;
+  int shift;
+  int value;
+  int shifts_high;
+  int mults_zero;
+  int z;
+  tb_frame fr;
+  tb_frame wrap_frames[$];
+  z = int'(Z);
+  nb = 4;
+  mb = 4;
+  small_code = load_code("small");
+  if (dv_code_param(small_code, CODE_NB) != nb) fail("test setup: small code is not 4 blocks wide");
+  offsets_crosscheck = 1'b1;
+  configure_slot(1, small_code);
+  reg_write(ADDR_IMAX, 8);
+
+  // slot 0 by hand, every used entry legal but SHIFT[3][0]
+  reg_write(slot_addr(0, SLOT_CTRL), 0);
+  reg_write(slot_addr(0, SLOT_GEOM), nb | (mb << 8));
+  reg_write(slot_addr(0, SLOT_RECOVER), 0);
+  for (int b = 0; b < mb; b++) begin
+    for (int j = 0; j < nb; j++) begin
+      if (b == 3 && j == 0) continue;
+      if (b == 2 && j == 0) begin
+        shift = 1;
+      end else if (b == 3) begin
+        // no other lane meets the last six layers of block row 2, so lane 0 alone stalls
+        shift = (slot_shift[0][2][j] + dv_rand(z - HAZARD_SPAN)) % z;
+      end else begin
+        shift = dv_rand(z);
+      end
+      slot_shift[0][b][j] = shift;
+      reg_write(shift_addr(0, b, j), shift);
+    end
+  end
+  for (int n = 0; n < nb * z; n++) begin
+    reg_write(mult_addr(0, n), 1 + dv_rand(int'(Q) - 1));
+  end
+
+  // The table write path has no reset, so an entry is deposited only well after power-up,
+  // when no posted write can land on it.
+  u_dut.u_seq.u_regs.shift_table[0][3][0] = addr_t'(Z);
+  repeat (2) @(posedge clk);
+  reg_read(shift_addr(0, 3, 0), value);
+  $display("RESULT %s SHIFT[3][0] of slot 0 reads %0d after the deposit", test_name, value);
+  if (value != z) begin
+    fail($sformatf("test setup: SHIFT[3][0] of slot 0 reads %0d after the deposit of %0d",
+                   value, z));
+  end
+  read_slot_tables(0, nb, shifts_high, mults_zero);
+  if (shifts_high != 1 || mults_zero != 0) begin
+    fail($sformatf("test setup: slot 0 has %0d shifts at Z or more and %0d multipliers zero",
+                   shifts_high, mults_zero));
+  end
+  slot_undefined[0] = 1'b1;
+  slot_next_code[0] = small_code;
+  reg_write(slot_addr(0, SLOT_CTRL), 1);
+
+  // full input rate, sink always ready
+  src_gap_pct = 0;
+  sink_ready_pct = 100;
+  for (int i = 0; i < 3; i++) begin
+    send(new_frame(small_code, 1, KIND_AWGN, (Q == 32) ? 3000 : 1000));
+    fr = new_frame(small_code, 0, KIND_JUNK, 0);
+    send(fr);
+    wrap_frames.push_back(fr);
+  end
+  send(new_frame(small_code, 1, KIND_CLEAN, 0));
+  wait_idle();
+
+  // every frame from slot 0 stalls the full span into block row 3
+  foreach (wrap_frames[i]) begin
+    fr = wrap_frames[i];
+    if (!fr.done || !fr.undefined || fr.layers <= 3 * z) begin
+      fail($sformatf("frame %0d from slot 0 did not reach block row 3 as an undefined frame",
+                     fr.index));
+      continue;
+    end
+    if (fr.offsets[3*z] - fr.offsets[3*z-1] != HAZARD_SPAN + 1) begin
+      mismatch(fr, 3 * z, 0, "d_k step into block row 3", HAZARD_SPAN + 1,
+               fr.offsets[3*z] - fr.offsets[3*z-1]);
+    end
+    $display("RESULT %s frame %0d: layers %0d, CONVERGED %0d, latency %0d", test_name, fr.index,
+             fr.layers, fr.converged, fr.t_out - fr.t_last);
+  end
+endtask
+
 // codes between Nb = 4 and the maximum, on both slots, with random traffic and backpressure
 task automatic test_midsize();
   int mid_code;
@@ -2363,6 +2457,7 @@ task automatic run_test(input string name);
     "geomfirst": test_geomfirst();
     "unwritten": test_unwritten();
     "unwrittenmult": test_unwrittenmult();
+    "shiftwrap": test_shiftwrap();
     "midsize": test_midsize();
     "runaway": test_runaway();
     "offsets": test_offsets();
