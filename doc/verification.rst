@@ -221,12 +221,15 @@ modulo Z when a frame takes it, as the interface specification says, and the
 test passes on both builds. On gf64 with SEED = 11 no shift that was never
 written read back as Z or more, so the case is reached on gf32 only.
 
-The test ``shiftwrap`` fails on both builds, and is a listed known issue. In
-every stall into block row 3 the sequencer checker's ``a_stall_on_hazard``
-and ``a_stall_on_hazard_expr`` fail, because at a block-row wrap the checker
-forms the next layer's lane address from the shift as the table holds it,
-while the sequencer takes it modulo Z. The checker therefore finds no hazard
-behind a stall that the latency formula requires.
+The test ``shiftwrap`` found that the sequencer checker formed the next
+layer's lane address at a block-row wrap from the shift as the table held
+it, while the sequencer takes it modulo Z. In every stall into block row 3
+the checker found no hazard, and ``a_stall_on_hazard`` and
+``a_stall_on_hazard_expr`` failed on both builds (seeds 1 to 3 on gf32, 1
+and 2 on gf64), although the ports met the specification with assertions
+off. The checker now reduces the shift modulo Z there as well, and the test
+passes on the same seeds. No other checker, cover module, formal harness or
+testbench routine takes a shift as an address without that reduction.
 
 With SEED = 3 or 6, gf32 ``smoke`` used to fail in the first clock cycle,
 with ``m_axis_tvalid`` (and with SEED = 3 ``s_axis_tready`` and ``pready``)

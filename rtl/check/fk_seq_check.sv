@@ -307,10 +307,13 @@ module fk_seq_check
       previous.brow + 1'b1;
   assign next_first = previous.first && !(row_wrap && next_brow != '0);
 
+  // A shift that was never written can be Z or more, and the sequencer takes it modulo Z.
+  // The field holds less than 2Z, so one subtraction does.
   for (genvar j = 0; j < NB_MAX; j++) begin : g_next_lane
-    assign next_lane_addr[j] = row_wrap ?
-        seq_all_code_slots[previous.code_slot].shift[next_brow][j] :
-        addr_t'((32'(previous.lane_addr[j]) + 1) % Z);
+    addr_t next_shift;
+    assign next_shift = seq_all_code_slots[previous.code_slot].shift[next_brow][j];
+    assign next_lane_addr[j] = !row_wrap ? addr_t'((32'(previous.lane_addr[j]) + 1) % Z) :
+        (next_shift >= addr_t'(Z)) ? next_shift - addr_t'(Z) : next_shift;
   end
 
   for (genvar k = 1; k <= HAZARD_SPAN; k++) begin : g_meet
