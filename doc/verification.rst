@@ -248,6 +248,40 @@ These behaviours of the interface specification have no top-level test:
 * SEQ wrapping at 2^16 and the counters at 2^32. Reaching the wrap of SEQ
   takes 65,536 frames, and the testbench keeps the record of every frame.
 
+Code slot tables
+~~~~~~~~~~~~~~~~
+
+The sequencer checker (``rtl/check/fk_seq_check.sv``) follows the SHIFT and
+MULT tables of both slots from the APB port and ``seq_all_code_slots``
+alone. A table write is accepted in an access phase with ``pready`` high,
+PSLVERR low and ``pwrite`` high at a SHIFT or MULT address of the slot, and
+its entry changes at the end of the cycle after that access phase. A write
+whose access phase ``rst_n`` meets (``rst_n`` low at the edge that ends it)
+may change its entry at the same edge, to the value written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``g_table_check[s].a_shift_stable``, ``g_table_check[s].a_mult_stable``
+     - The table of slot s holds its value except at the edge where a write
+       to it lands.
+   * - ``g_table_check[s].a_shift_write``, ``g_table_check[s].a_mult_write``
+     - At that edge the addressed entry takes the value written, or keeps
+       its old value for a write met by reset, and every other entry of
+       the slot holds its value.
+
+The tables keep their contents through reset, so these four assertions are
+not disabled by ``rst_n``. They start two edges after the first edge at
+which ``rst_n`` is low, because the flop that posts a table write starts
+from the random power-up state and can write once at the first edge. The
+deposit of ``shiftwrap`` changes a table without a write, so that test turns
+the checker's assertions off across it. Verilator turns every assertion off
+at that call, not only those of the scope named. Without the call, the test
+failed on ``g_table_check[0].a_shift_stable`` at the edge after the deposit
+(gf32, SEED = 1).
+
 Chain test
 ----------
 

@@ -2168,9 +2168,12 @@ task automatic test_shiftwrap();
   end
 
   // The table write path has no reset, so an entry is deposited only well after power-up,
-  // when no posted write can land on it.
+  // when no posted write can land on it. The deposit is a change without a write, so the
+  // sequencer checker is off across its edge. Verilator turns every assertion off here.
+  $assertoff(0, u_dut.u_seq.u_seq_check);
   u_dut.u_seq.u_regs.shift_table[0][3][0] = addr_t'(Z);
   repeat (2) @(posedge clk);
+  #1 $asserton(0, u_dut.u_seq.u_seq_check);
   reg_read(shift_addr(0, 3, 0), value);
   $display("RESULT %s SHIFT[3][0] of slot 0 reads %0d after the deposit", test_name, value);
   if (value != z) begin

@@ -35,8 +35,12 @@ module fk_seq_check
   localparam int unsigned STALL_W = 4;
   localparam int unsigned ROWS_W = MB_W + ADDR_W;
 
+  localparam int unsigned TABLE_W = (ADDR_W > SYM_W) ? ADDR_W : SYM_W;
+
   typedef logic [BUSY_W-1:0] busy_t;
   typedef logic [STALL_W-1:0] stall_t;
+  typedef addr_t [MB_MAX-1:0][NB_MAX-1:0] shift_table_t;
+  typedef sym_t [N_MAX-1:0] mult_table_t;
 
   layer_desc_t desc;
   logic apb_access;
@@ -140,6 +144,99 @@ module fk_seq_check
 
   a_master_end :
   assert property (apb_access && pready |=> !penable);
+
+  // code slot tables
+  // SHIFT and MULT keep their contents through reset, so these checks stay on across it and
+  // their flops have no reset. A write posted from the power-up state can land at the first
+  // edge, so the checks start two edges after the first edge in reset.
+  /* verilator lint_off PROCASSINIT */
+  logic table_reset_seen = 1'b0;
+  logic table_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  logic table_write;
+  logic table_accept;
+  logic table_met;
+  logic post_accept;
+  logic post_met;
+  logic land_accept;
+  logic land_met;
+  logic post_mult;
+  logic post_slot;
+  logic [9:0] post_word;
+  logic [TABLE_W-1:0] post_data;
+  logic [1:0] land_shift;
+  logic [1:0] land_mult;
+  shift_table_t [1:0] shift_now;
+  mult_table_t [1:0] mult_now;
+  shift_table_t [1:0] shift_seen;
+  mult_table_t [1:0] mult_seen;
+  shift_table_t [1:0] shift_want;
+  mult_table_t [1:0] mult_want;
+
+  // An accepted write lands at the end of the cycle after its access phase. One whose access
+  // phase rst_n meets may land there as well, with the value written.
+  assign table_write = apb_access && pwrite && table_address;
+  assign table_accept = table_write && pready && !pslverr;
+  assign table_met = table_write && !rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_reset_seen <= 1'b1;
+    end
+    table_armed <= table_reset_seen;
+    post_accept <= table_accept;
+    post_met <= table_met;
+    land_accept <= post_accept;
+    land_met <= post_met;
+    if (table_accept || table_met) begin
+      post_mult <= paddr[12];
+      post_slot <= paddr[14];
+      post_word <= paddr[11:2];
+      post_data <= pwdata[TABLE_W-1:0];
+    end
+    shift_seen <= shift_now;
+    mult_seen <= mult_now;
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_table
+    assign shift_now[s] = seq_all_code_slots[s].shift;
+    assign mult_now[s] = seq_all_code_slots[s].mult;
+    assign land_shift[s] = (land_accept || land_met) && !post_mult && post_slot == 1'(s);
+    assign land_mult[s] = (land_accept || land_met) && post_mult && post_slot == 1'(s);
+  end
+
+  // tables of the cycle before, with the landing entry at the value written
+  always_comb begin
+    shift_want = shift_seen;
+    mult_want = mult_seen;
+    if (!post_mult && 32'(post_word[4:0]) < NB_MAX) begin
+      shift_want[post_slot][post_word[6:5]][lane_t'(post_word[4:0])] = post_data[ADDR_W-1:0];
+    end
+    if (post_mult && 32'(post_word) < N_MAX) begin
+      mult_want[post_slot][post_word] = post_data[SYM_W-1:0];
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_table_check
+    a_shift_stable :
+    assert property (@(posedge clk) disable iff (!table_armed)
+                     !land_shift[s] |-> shift_now[s] === shift_seen[s]);
+
+    a_mult_stable :
+    assert property (@(posedge clk) disable iff (!table_armed)
+                     !land_mult[s] |-> mult_now[s] === mult_seen[s]);
+
+    a_shift_write :
+    assert property (@(posedge clk) disable iff (!table_armed)
+                     land_shift[s] |-> shift_now[s] === shift_want[s] ||
+                     (land_met && shift_now[s] === shift_seen[s]));
+
+    a_mult_write :
+    assert property (@(posedge clk) disable iff (!table_armed)
+                     land_mult[s] |-> mult_now[s] === mult_want[s] ||
+                     (land_met && mult_now[s] === mult_seen[s]));
+  end
 
   // frame ring
   always_ff @(posedge clk or negedge rst_n) begin
