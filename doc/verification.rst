@@ -135,6 +135,17 @@ also compared with the model's on every good frame.
    * - ``unwrittenmult``
      - The same with every SHIFT entry of the full code written and no MULT
        entry, so that only the multipliers are unknown.
+   * - ``shiftwrap``
+     - Frames of random channel values from slot 0 at GEOM 4 x 4, with
+       SHIFT[3][0] at Z and every other entry in use written, between good
+       frames of the small code on slot 1, at the full input rate with the
+       sink ready. The APB refuses Z, so the testbench deposits it into the
+       table after reset and reads it back. With s[2][0] = 1 the last layer
+       of block row 2 and the first of block row 3 share symbol 0 of column
+       block 0 once the shift is taken modulo Z. No other lane meets at
+       that boundary, and issue must stall there for the full hazard span
+       (d_3Z - d_(3Z-1) = 7), which the test checks on every frame from
+       slot 0.
    * - ``midsize``
      - Codes of 17 x 3 and 11 x 4 blocks (gf32) and of 9 x 4 and 9 x 3 blocks
        (gf64) on the two slots, with noiseless and noisy frames on random
@@ -210,6 +221,16 @@ modulo Z when a frame takes it, as the interface specification says, and the
 test passes on both builds. On gf64 with SEED = 11 no shift that was never
 written read back as Z or more, so the case is reached on gf32 only.
 
+The test ``shiftwrap`` found that the sequencer checker formed the next
+layer's lane address at a block-row wrap from the shift as the table held
+it, while the sequencer takes it modulo Z. In every stall into block row 3
+the checker found no hazard, and ``a_stall_on_hazard`` and
+``a_stall_on_hazard_expr`` failed on both builds (seeds 1 to 3 on gf32, 1
+and 2 on gf64), although the ports met the specification with assertions
+off. The checker now reduces the shift modulo Z there as well, and the test
+passes on the same seeds. No other checker, cover module, formal harness or
+testbench routine takes a shift as an address without that reduction.
+
 With SEED = 3 or 6, gf32 ``smoke`` used to fail in the first clock cycle,
 with ``m_axis_tvalid`` (and with SEED = 3 ``s_axis_tready`` and ``pready``)
 high while ``rst_n`` was low. The testbench makes ``rst_n`` fall 1 ps in, and
@@ -226,6 +247,40 @@ These behaviours of the interface specification have no top-level test:
 
 * SEQ wrapping at 2^16 and the counters at 2^32. Reaching the wrap of SEQ
   takes 65,536 frames, and the testbench keeps the record of every frame.
+
+Code slot tables
+~~~~~~~~~~~~~~~~
+
+The sequencer checker (``rtl/check/fk_seq_check.sv``) follows the SHIFT and
+MULT tables of both slots from the APB port and ``seq_all_code_slots``
+alone. A table write is accepted in an access phase with ``pready`` high,
+PSLVERR low and ``pwrite`` high at a SHIFT or MULT address of the slot, and
+its entry changes at the end of the cycle after that access phase. A write
+whose access phase ``rst_n`` meets (``rst_n`` low at the edge that ends it)
+may change its entry at the same edge, to the value written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``g_table_check[s].a_shift_stable``, ``g_table_check[s].a_mult_stable``
+     - The table of slot s holds its value except at the edge where a write
+       to it lands.
+   * - ``g_table_check[s].a_shift_write``, ``g_table_check[s].a_mult_write``
+     - At that edge the addressed entry takes the value written, or keeps
+       its old value for a write met by reset, and every other entry of
+       the slot holds its value.
+
+The tables keep their contents through reset, so these four assertions are
+not disabled by ``rst_n``. They start two edges after the first edge at
+which ``rst_n`` is low, because the flop that posts a table write starts
+from the random power-up state and can write once at the first edge. The
+deposit of ``shiftwrap`` changes a table without a write, so that test turns
+the checker's assertions off across it. Verilator turns every assertion off
+at that call, not only those of the scope named. Without the call, the test
+failed on ``g_table_check[0].a_shift_stable`` at the edge after the deposit
+(gf32, SEED = 1).
 
 Chain test
 ----------
