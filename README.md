@@ -271,9 +271,9 @@ so their run times are upper figures.
 | Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, in 88 s and 4.4 GB | proved, 15,160 compare points, 48 macros at their pins | proved, 838 compare points | proved, 234 compare points | proved |
 | Flow run time, largest step's memory | 5 minutes, 3.1 GB | 14 minutes, 1.6 GB | 3 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
 
-| Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.20 M cells) | gf64, full netlist (3.08 M cells) | Target |
+| Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.21 M cells) | gf64, full netlist (3.08 M cells) | Target |
 | --- | --- | --- | --- |
-| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles; compile 48 s in 4.4 GB, run 72 s with the compile in 3.4 GB, on a loaded machine | passed, 7,256 cycles; compile 62 s in 6.3 GB, run 98 s with the compile in 4.6 GB, on a loaded machine | one top-level test |
+| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles; compile 20 s in 4.5 GB, run 27 s with the compile in 3.4 GB, on a loaded machine | passed, 7,256 cycles; compile 24 s in 6.3 GB, run 46 s with the compile in 5.3 GB, on a loaded machine | one top-level test |
 | Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | 5 edges in reset and 4 after release, all known | all known |
 
 | Figure (`make gls-race`, SEED = 11, gf32 sequencer registers, RTL of this tree) | Result | Target |
