@@ -968,3 +968,17 @@ found, with the last row from the synthesis runs on the changed RTL.
        the path ended at 0.710 ns.
      - ``make synth`` on each of the three states, on both builds, and the
        unit synthesis of the CN store outside the make targets.
+   * - 58
+     - A never-written SHIFT entry that holds Z and is used at a block-row
+       boundary where its column meets a pending write (gf32 slot 0 with
+       s[3][0] = 31 and s[2][0] = 1). The sequencer takes the shift modulo Z
+       and stalls, as the latency formula requires, but the sequencer's bound
+       checker formed the next layer's lane address from the raw value, saw
+       no hazard and failed ``a_stall_on_hazard`` on legal input.
+     - Minor
+     - The checker takes the shift modulo Z at the wrap. No other checker,
+       cover point, formal harness or testbench routine takes a raw shift as
+       an address.
+     - ``make test`` on both builds, test ``shiftwrap``, which puts Z into
+       the entry from the testbench after reset and failed on seeds 1 to 3
+       (gf32) and 1 and 2 (gf64) before the mend.
