@@ -236,16 +236,13 @@ decisions satisfy every check.
 | Run time, peak memory | 136 s on 4 threads, 6.4 GB, on a loaded machine | 193 s on 4 threads, 9.2 GB, on a loaded machine | |
 
 These synthesis runs were made on the decoder RTL of this tree, and `make
-synth` fails on gf64 for its margin. The synthesis constraints hold 1 ns of
-the period back as setup uncertainty, so that a path that meets there keeps
-that much for layout. The tool spends any slack beyond that margin on area,
-so a change anywhere in the design moves the result of a path it does not
-touch. The posted table write moved gf64 from +1.110 to +0.997 ns on the CN
-store's read into the VN lanes' recovery, and the two attempts at that path
-gave +1.040 and +0.710 ns and were taken back (design-review row 57). The
-gf32 margin is thin too: the next paths are the input slots' first-touch
-read at +0.02 ns and the APB read of the code slot tables at +0.11 ns, with
-the margin held back.
+synth` fails on gf64 for its margin (see Known issues). The synthesis
+constraints hold 1 ns of the period back as setup uncertainty, so that a path
+that meets there keeps that much for layout. The tool spends any slack
+beyond that margin on area, so a change anywhere in the design can move the
+result of a path that it does not touch. The gf32 margin is thin too: the
+next paths are the input slots' first-touch read at +0.02 ns and the APB
+read of the code slot tables at +0.11 ns, with the margin held back.
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
@@ -400,11 +397,10 @@ Decoder:
 - gf64 misses the 1 ns layout margin of `make synth` by 0.003 ns: +0.997 ns
   against the clock after repair, on the CN store's read into the VN lanes'
   recovery, so `make synth` fails. The clock itself is met, and the full
-  gf64 build is not laid out. Two attempts at the RTL of that path were
-  taken back (design-review row 57). Because the synthesis tool trades the
-  slack beyond the margin for area, a change elsewhere moves the result:
-  the same path gave +1.110 ns on the tree before the posted table write.
-  gf32 keeps the margin by 0.02 ns.
+  gf64 build is not laid out. Two attempts at the RTL of that path did not
+  hold the margin and were taken back (design-review row 57). The same path
+  kept it by 0.11 ns on the RTL before the posted table write, which does
+  not touch it. gf32 keeps the margin by 0.02 ns.
 - Before the tool's repair the netlists miss by 2.47 ns (gf32, the input
   slots' first-touch read, whose one-hot select registers drive about 60
   loads each before repair) and 1.65 ns (gf64, the VN lane's S2). These are logic paths, not pure fan-out nets.
