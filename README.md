@@ -397,8 +397,10 @@ Decoder:
 - gf64 misses the 1 ns layout margin of `make synth` by 0.003 ns: +0.997 ns
   against the clock after repair, on the CN store's read into the VN lanes'
   recovery, so `make synth` fails. The clock itself is met, and the full
-  gf64 build is not laid out. Two attempts at the RTL of that path did not
-  hold the margin and were taken back (design-review row 57). The same path
+  gf64 build is not laid out. Two attempts at the RTL of that path were
+  taken back (design-review row 57): the first left the gate on the path in
+  place, so its +1.040 ns was the tool's variation, and the second removed
+  the gate but ended at +0.710 ns. The same path
   kept it by 0.11 ns on the RTL before the posted table write, which does
   not touch it. gf32 keeps the margin by 0.02 ns.
 - Before the tool's repair the netlists miss by 2.47 ns (gf32, the input
