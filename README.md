@@ -195,7 +195,7 @@ first output beat is valid, with the sink ready, on the full codes
 | Latency equal to the formula of the interface specification (`make test`) | every frame | every frame | every frame |
 | Back-to-back frame period at Imax = 8 (`make test`, test `full8`) | 1,180 cycles, 378 Mb/s | 2,102 cycles, 276 Mb/s | 330 Mb/s (gf32) |
 | gf64 at 16 x 2 (`make test-top VARIANT=gf64 TB_CODES=dv/tests/cases/gf64/m2 TESTS=full8`, release 1.0) | | 1,047 cycles worst latency, 1,034 cycles a frame, 561 Mb/s | |
-| Top-level tests, every layer compared with the model (`make test`) | 30 of 30 | 30 of 30 | |
+| Top-level tests, every layer compared with the model (`make test-top`, SEED = 11, this tree) | 31 of 31 | 31 of 31 | |
 | CN unit testbench against the model (`make test`, `test-cn`) | 8,282 checks | 8,282 checks | |
 | `make rtlfer VARIANT=gf32` and `make rtlfer VARIANT=gf64`, default points, 200 frames each, full codes of the test cases (gf32 with its recovery offset of 2, gf64 on the release 1.0 RTL), not run again on this tree | 0 mismatches; FER 0.99, 0.265 and 0, 8.00, 6.29 and 3.38 iterations a frame at 3.5, 4.0 and 4.5 dB; worst latency 1,193 | 0 mismatches; FER 0.83, 0 and 0, 7.86, 4.05 and 3.00 iterations a frame at 1.0, 1.5 and 2.0 dB; worst latency 2,115 | |
 
