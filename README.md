@@ -280,29 +280,21 @@ so their run times are upper figures.
 
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.3 % (284 of 288 lines, 284 of 286 branches) | 98.6 % / 98.6 % (275 of 279, 292 of 296) | 90 % each |
+| Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.3 % (286 of 290 lines, 288 of 290 branches) | 98.6 % / 99.0 % (277 of 281, 297 of 300) | 90 % each |
 | The same for the demodulator, from its top-level run and seed sweep, 516 runs (`make coverage`) | 100.0 % / 99.8 % (351 of 351 lines, 487 of 488 branches) | | 90 % each |
 | Test-plan cover points hit (`make coverage`) | every point of the decoder, the three of the 7-bit Q' update path included; every point of the demodulator but the two listed gaps | | every point hit or listed |
-| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs and the input buffer's data proofs (twelve runs, all passed) took 23 minutes in the `.ci/run` of this tree, on a loaded machine | | |
-| Mutants (`make mutants`, rows m01 to m39) | 26 of 30 killed (the CN unit rows m08, m35 and m38 in the `.ci/run`, 23 top-level rows in the run of the two top-level builds after it), 2 proved equivalent (m17, m24), 2 waived (m13, m36) | | at most 2 waived |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | 56 minutes; 13 of 14 steps passed, and mutants failed because two of its builds were stopped (see below) | | 30 minutes |
+| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs and the input buffer's data proofs (twelve runs, all passed) took 8 minutes in the `.ci/run` of this tree | | |
+| Mutants (`make mutants`, rows m01 to m39, in the `.ci/run` of this tree) | 26 of 30 killed, 2 proved equivalent (m17, m24), 2 waived (m13, m36) | | at most 2 waived |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | 26 minutes, 14 of 14 steps passed | | 30 minutes |
 
 The coverage, mutant and CI figures come from one `.ci/run` on a clean clone
-of this tree before its last commits, which add README and design-review
-text and raise the mutant build limit from 40 minutes to an hour. It ran
-lint, elab, formal (twelve runs), both decoder builds with their tests (30
-of 30 on each, the extra seeds, the CN unit and the model's self-tests), the
+of this tree before its last commits, which change only the README. It ran
+lint, elab, formal (twelve runs), both decoder builds with their tests (31
+of 31 on each, the extra seeds, the CN unit and the model's self-tests), the
 demodulator's tests and seed sweep (490 passed, 30 listed known issues), the
-chain tests (6 of 6) and coverage. In the mutant step every demodulator row
-and CN unit row ran, but the builds of the decoder's two top-level copies
-were stopped: gf32 by the kernel for want of memory and gf64 by the
-40-minute build limit, because a layout, its equivalence check and a
-gate-level run shared the machine with it. The two builds were then run
-again without the other jobs (`make mutants MUT_BUILDS="top-gf32
-top-gf64"`, 29 minutes with the builds of 17 and 22 minutes): 23 top-level
-rows were killed, m13 and m36 survived as waived, and m17 and m24 survived
-and were proved equivalent again. The decoder builds of the CI run took 34
-(gf32) and 43 (gf64) minutes under that load.
+chain tests (6 of 6), coverage and every mutant row. In its first six
+minutes a testbench build and its tests shared the machine, and nothing
+after that. The decoder builds took 14 (gf32) and 17 (gf64) minutes.
 
 ### Burst demodulator
 
