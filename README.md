@@ -347,12 +347,12 @@ equivalence check can decide their products.
 
 Each line gives the issue and its reason. Nothing listed here fails CI.
 
-- `.ci/run` takes about an hour on 8 cores (56 minutes in its last run on
-  this tree, on a loaded machine), against the half hour asked for. The
-  decoder's two testbench builds and the two builds of its mutant copies
-  take 15 to 40 minutes each, and the demodulator's seed sweep and the
-  chain tests about 30 minutes each. The mutant builds may take up to an
-  hour before the step fails.
+- `.ci/run` takes 26 minutes on 8 cores with the machine to itself, within
+  the half hour asked for, but about an hour when layouts or other runs
+  share the machine (56 minutes in an earlier run). The decoder's two
+  testbench builds and the two builds of its mutant copies take 14 to 40
+  minutes each under such load, and the mutant builds may take up to an hour
+  before the step fails.
 
 Decoder:
 
