@@ -67,7 +67,7 @@ gls_figures = read elab_s elab_kb < $1/elab.time; \
 .PHONY: gls
 
 $(BUILD)/synth/reduced/%/summary.txt: $(BUILD)/reduced/%/rtl.f $(RTL_SOURCES) syn/fk_nbldpc.sdc \
-  syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
+  syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl tools/synth_setup.tcl
 	$(SYNTH_RUN) $(TOP) $< syn/fk_nbldpc_synth.sdc $(@D)
 
 # The SRAM models are taken in their functional form, because the timed form

@@ -1,37 +1,17 @@
 lassign $argv top list sdc out threads
 
-set ref $env(PDK_ROOT)/ihp-sg13g2/libs.ref
-set macros {RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist}
+source [file join [file dirname [info script]] synth_setup.tcl]
 
-# slow corner, standard cells first since the first library sets the units
-read_liberty $ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+set macros {RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist}
 foreach macro $macros {
   read_liberty $ref/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib
-}
-
-# cells that the open flow's IHP platform bars
-set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
-
-# wires of the process, not the wire load model of the library
-read_lef -tech $ref/sg13g2_stdcell/lef/sg13g2_tech.lef
-read_lef $ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
-foreach macro $macros {
   read_lef $ref/sg13g2_sram/lef/${macro}.lef
 }
 
 set_thread_count $threads
 set_design_rules -same_polarity
 
-# file list, one source a line, paths from the repository root
-set sources {}
-set channel [open $list]
-foreach line [split [read $channel] \n] {
-  set line [string trim [regsub {//.*} $line {}]]
-  if {$line ne {}} {
-    lappend sources $line
-  }
-}
-close $channel
+set sources [read_source_list $list]
 
 # modules built in place with their borders kept, where a list is given
 if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne {}} {

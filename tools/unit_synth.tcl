@@ -1,12 +1,7 @@
 lassign $argv top list sdc out threads
 
-set ref $env(PDK_ROOT)/ihp-sg13g2/libs.ref
-
 # slow corner and cell choice as in synth.tcl, without the SRAM macros
-read_liberty $ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
-read_lef -tech $ref/sg13g2_stdcell/lef/sg13g2_tech.lef
-read_lef $ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+source [file join [file dirname [info script]] synth_setup.tcl]
 
 set_thread_count $threads
 set_design_rules -same_polarity
@@ -16,16 +11,7 @@ set_design_rules -same_polarity
 set_register_policy keep
 set_keep_registers
 
-set sources {}
-set channel [open $list]
-foreach line [split [read $channel] \n] {
-  set line [string trim [regsub {//.*} $line {}]]
-  if {$line ne {}} {
-    lappend sources $line
-  }
-}
-close $channel
-
+set sources [read_source_list $list]
 read_rtl -top $top $sources
 read_sdc $sdc
 synthesize
