@@ -100,11 +100,11 @@ synth: $(VARIANTS:%=$(BUILD)/synth/%/summary.txt) $(BUILD)/synth/demod/summary.t
 	done; \
 	exit $$status
 
-$(BUILD)/synth/demod/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
+$(BUILD)/synth/demod/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl tools/synth_setup.tcl
 	$(SYNTH_RUN) fk_demod rtl/fk_demod.f syn/fk_nbldpc_synth.sdc $(@D)
 
 # The synthesis list is made in the output folder from the simulation list.
-$(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
+$(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl tools/synth_setup.tcl
 	$(SYNTH_RUN) $(TOP) rtl/fk_$*.f syn/fk_nbldpc_synth.sdc $(@D)
 
 # Layout of reduced builds at 96 MHz, slow and fast corners. A run is named
@@ -148,7 +148,7 @@ gls-all:
 # synthesis of the reduced build, with its inner stages kept for the
 # equivalence check
 $(BUILD)/pnr/%/synth/summary.txt: $$(BUILD)/reduced/$$(call pnr_variant,$$*)/rtl.f \
-    $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
+    $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl tools/synth_setup.tcl
 	SYNTH_STAGES=$(@D)/stages $(SYNTH_RUN) $(notdir $*) $< syn/fk_nbldpc_synth.sdc $(@D)
 
 # The demodulator is built from its own list, with the units that hold its
@@ -160,7 +160,7 @@ $(BUILD)/pnr/%/synth/summary.txt: $$(BUILD)/reduced/$$(call pnr_variant,$$*)/rtl
 DEMOD_KEEP_MODULES ?= fk_dm_decide fk_dm_out
 
 $(BUILD)/pnr/demod/%/synth/summary.txt: rtl/fk_demod.f $(RTL_SOURCES) syn/fk_nbldpc.sdc \
-    syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl
+    syn/fk_nbldpc_synth.sdc tools/synth.sh tools/synth.tcl tools/synth_setup.tcl
 	SYNTH_STAGES=$(@D)/stages SYNTH_KEEP_MODULES='$(DEMOD_KEEP_MODULES)' \
 	  $(SYNTH_RUN) $* $< syn/fk_nbldpc_synth.sdc $(@D)
 
