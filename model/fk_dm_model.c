@@ -64,6 +64,7 @@ struct fk_dm {
   int state;
   int peak_active;
   int64_t cross;
+  int64_t search_from;
   int64_t peak;
   int64_t peak_power;
   int64_t peak_before;
@@ -355,6 +356,14 @@ static void detector(fk_dm_t *dm) {
   det->crossed = n >= (int64_t)PHASES * (dm->regs.det_reps + 1) && power > level * level;
 }
 
+/* A received burst's last repetitions stay in the detector's sums, so after it crossings
+   count again only once the window holds none of its samples, as after a restart. */
+static void resume_search(fk_dm_t *dm, int received) {
+  dm->search_from = dm->n + 1;
+  if (received) dm->search_from += (int64_t)PHASES * (dm->regs.det_reps + 1);
+  dm->burst.search_from = dm->search_from;
+}
+
 static void start_tracking(fk_dm_t *dm) {
   int theta, psi;
   int64_t mag_s, mag_c;
@@ -581,6 +590,7 @@ static int finish_rep(fk_dm_t *dm) {
       dm->counters.bursts++;
       dm->burst.end = FK_DM_END_PAYLOAD;
       dm->burst.end_sample = dm->n;
+      resume_search(dm, 1);
       events |= FK_DM_EV_BURST;
     }
   }
@@ -637,6 +647,7 @@ static int chip_strobe(fk_dm_t *dm) {
       }
       dm->burst.end = q->end;
       dm->burst.end_sample = dm->n;
+      resume_search(dm, q->end == FK_DM_END_PAYLOAD);
       return events | FK_DM_EV_BURST;
     }
   }
@@ -660,7 +671,7 @@ int fk_dm_sample(fk_dm_t *dm, int in_i, int in_q) {
   /* search and peak pick */
   const fk_dm_detect_t *det = &dm->det;
   if (!dm->tracking) {
-    if (dm->state == FK_DM_SEARCH && det->crossed) {
+    if (dm->state == FK_DM_SEARCH && det->crossed && n >= dm->search_from) {
       dm->state = FK_DM_ACQUIRE;
       dm->peak_active = 1;
       dm->cross = n;
@@ -739,6 +750,7 @@ int64_t fk_dm_burst_field(const fk_dm_t *dm, int field) {
     case FK_DM_BURST_MARKER_REP: return b->marker_rep;
     case FK_DM_BURST_END: return b->end;
     case FK_DM_BURST_END_SAMPLE: return b->end_sample;
+    case FK_DM_BURST_SEARCH_FROM: return b->search_from;
     default: return 0;
   }
 }

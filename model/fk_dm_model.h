@@ -120,6 +120,7 @@ typedef struct {
   int marker_rep; /* second marker repetition, the payload starts after it; -1 if none */
   int end;
   int64_t end_sample;
+  int64_t search_from; /* first sample whose crossing counts after this end */
 } fk_dm_burst_t;
 
 typedef struct fk_dm fk_dm_t;
@@ -202,7 +203,8 @@ enum {
   FK_DM_BURST_GAIN,
   FK_DM_BURST_MARKER_REP,
   FK_DM_BURST_END,
-  FK_DM_BURST_END_SAMPLE
+  FK_DM_BURST_END_SAMPLE,
+  FK_DM_BURST_SEARCH_FROM
 };
 int64_t fk_dm_symbol_field(const fk_dm_t *dm, int field, int index);
 int64_t fk_dm_burst_field(const fk_dm_t *dm, int field);
