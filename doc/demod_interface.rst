@@ -174,13 +174,17 @@ The marker is found on the repetition after it, which is payload symbol 0,
 and the block enters PAYLOAD when that repetition is complete. The burst
 status registers are loaded then. The block leaves the burst at the last chip
 of symbol N - 1, or when N is 1 at the last chip of the repetition after
-symbol 0, and BURSTS counts it. The threshold is tested again from the filtered sample after
-the one that completed that last chip. In every state but PAYLOAD the block
-emits nothing.
+symbol 0, and BURSTS counts it. After a false detection the threshold is
+tested again from the filtered sample after the one that completed that last
+chip. After a burst a crossing counts again only 128 (K_det + 1) filtered
+samples later, when the detector's sums hold none of the burst's samples. In
+every state but PAYLOAD the block emits nothing.
 
 A preamble that starts directly after the previous burst's last chip is
-received, because the detector runs on every sample in every state. A
-preamble that arrives while the block is busy with a burst is not acted on.
+received, because the detector runs on every sample in every state. It is
+detected K_det + 1 repetitions into the preamble, and the rule for PRE_REPS
+leaves room for that. A preamble that arrives while the block is busy with a
+burst is not acted on.
 
 A burst returns to IDLE instead of SEARCH when CTRL.ENABLE is clear at its
 end.

@@ -202,13 +202,16 @@ own, ``ctrl_decide_det_reps``, for the timing scale U. The configuration
 sampled at detection holds no K_det.
 
 A crossing counts only in SEARCH and only for a sample after the resume
-index, the number of the filtered sample that completed the last chip of the
-burst before. After reset and after a restart the resume index is 0xFFFF, the
-number before sample 0, so every sample counts. A sample is after the resume
-index when its number less the index, taken modulo 2^16 as a signed value, is
-positive. The first such sample arms the detector, which then stays armed
-until the control leaves SEARCH, so the wrap of the sample numbers never
-stops a search.
+index. At the end of a false detection the control sets the resume index to
+the number of the filtered sample that completed its last chip, and at the
+end of a received burst to that number plus 128 (K_det + 1), with the K_det
+that it latched at the restart. After reset and after a restart the resume
+index is 0xFFFF, the number before sample 0, so every sample counts. A sample
+is after the resume index when its number less the index, taken modulo 2^16
+as a signed value, is positive. The hold of at most 2,048 samples keeps that
+difference negative in the cycle SEARCH resumes. The first such sample arms
+the detector, which then stays armed until the control leaves SEARCH, so the
+wrap of the sample numbers never stops a search.
 
 The first crossing in SEARCH, at sample k_0, is the detection. It opens a peak
 window of 128 samples, the crossing sample included, which keeps the first
@@ -537,8 +540,8 @@ change only between bursts or on an APB write.
    * - ``ctrl_detect_search``, ``_resume_index``
      - logic, ``sample_index_t``
      - ctrl, detect
-     - Crossings count in SEARCH, for samples after the last strobe of the
-       burst before. The index is 0xFFFF after reset and after a restart.
+     - Crossings count in SEARCH, for samples after the resume index. The
+       index is 0xFFFF after reset and after a restart.
    * - ``ctrl_detect_det_reps``, ``ctrl_detect_thresh``
      - ``logic [REPS_W-1:0]``, ``logic [THRESH_W-1:0]``
      - ctrl, detect

@@ -60,6 +60,7 @@ module fk_dm_ctrl
   logic false_end_q;
   dm_end_e end_cause_q;
   sample_index_t resume_index_q;
+  sample_index_t resume_hold;
   dm_timing_start_t timing_start_q;
   dm_symbol_info_t closing_info_q;
   dm_symbol_info_t current_info;
@@ -298,14 +299,18 @@ module fk_dm_ctrl
 
   assign ctrl_timing_start = timing_start_q;
 
-  // detector search window
+  // Detector search window. A received burst's last repetitions stay in the detector's sums,
+  // so after it crossings count again only once the window holds none of its samples.
+  assign resume_hold = false_end_q ? '0 :
+      sample_index_t'(PHASES) * (sample_index_t'(det_reps_run_q) + sample_index_t'(1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resume_index_q <= RESUME_ANY;
     end else if (restart) begin
       resume_index_q <= RESUME_ANY;
     end else if (burst_done) begin
-      resume_index_q <= timing_all_chip_s10.sample;
+      resume_index_q <= timing_all_chip_s10.sample + resume_hold;
     end
   end
 

@@ -534,7 +534,8 @@ module fk_dm_ctrl_tb;
     repetition(STATE_PAYLOAD, SYMBOL_PAYLOAD, 1, 0, 0, 0, 0, 0, 0);
     repetition(STATE_PAYLOAD, SYMBOL_PAYLOAD, 2, 1, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_SEARCH, "SEARCH after the last symbol");
-    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP), "resume index at burst end");
+    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP) + 16'(128 * 9),
+          "resume index at burst end, K_det + 1 repetitions on");
     check(end_seen.cause == END_PAYLOAD && int'(end_seen.marker_rep) == 21, $sformatf(
           "burst end cause %0d marker %0d", end_seen.cause, end_seen.marker_rep));
     read_expect(A_BURSTS, 1);
@@ -550,6 +551,8 @@ module fk_dm_ctrl_tb;
     preamble(6, 8, 1'b0);
     repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_SEARCH, "SEARCH after a failed signal test");
+    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP),
+          "resume index at the end of a false detection");
     check(end_seen.cause == END_SIGNAL_TEST, "end cause signal test");
     read_expect(A_FALSE_DETECTS, 1);
     read_expect(A_DETECTS, 2);
@@ -593,6 +596,8 @@ module fk_dm_ctrl_tb;
     check(ctrl_state == STATE_PAYLOAD && ctrl_timing_ending, "one symbol: PAYLOAD, ending");
     repetition(STATE_PAYLOAD, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_SEARCH, "one symbol: SEARCH after the repetition past it");
+    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP) + 16'(128 * 9),
+          "one symbol: resume index K_det + 1 repetitions on");
     check(end_seen.cause == END_PAYLOAD && int'(end_seen.marker_rep) == 15, $sformatf(
           "one symbol: burst end cause %0d marker %0d", end_seen.cause, end_seen.marker_rep));
     read_expect(A_BURSTS, 2);

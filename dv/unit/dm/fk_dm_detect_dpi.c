@@ -17,6 +17,7 @@ enum {
   DETECT_QUARTER,
   DETECT_END_SAMPLE,
   DETECT_REFERENCE,
+  DETECT_SEARCH_FROM,
   DETECT_FIELDS
 };
 
@@ -76,6 +77,7 @@ int dm_detect_model_sample(int in_i, int in_q, int64_t *values) {
   values[DETECT_QUARTER] = model->burst.peak_quarter;
   values[DETECT_END_SAMPLE] = model->burst.end_sample;
   values[DETECT_REFERENCE] = det->reference;
+  values[DETECT_SEARCH_FROM] = model->burst.search_from;
   return flags;
 }
 

@@ -5,7 +5,7 @@ module fk_dm_detect_tb;
   localparam int ERROR_PRINTS = 20;
   localparam int WATCHDOG_CYCLES = 4_000_000;
   localparam int BURST_SYMS = 6;
-  localparam int FIELDS = 15;
+  localparam int FIELDS = 16;
   localparam int F_SAMPLE = 0;
   localparam int F_C_RE = 3;
   localparam int F_C_IM = 4;
@@ -19,6 +19,7 @@ module fk_dm_detect_tb;
   localparam int F_QUARTER = 12;
   localparam int F_END_SAMPLE = 13;
   localparam int F_REFERENCE = 14;
+  localparam int F_SEARCH_FROM = 15;
   localparam int FLAG_FILTERED = 1;
   localparam int FLAG_CROSS = 2;
   localparam int FLAG_PEAK = 4;
@@ -122,6 +123,7 @@ module fk_dm_detect_tb;
   bit armed;
   bit resume_pending;
   sample_index_t resume_at;
+  sample_index_t resume_index;
   record_t records[sample_index_t];
   longint crosses_expected[$];
   peak_expect_t peaks_expected[$];
@@ -298,7 +300,7 @@ module fk_dm_detect_tb;
       if (resume_pending && front_all_sample_s5.valid && (front_all_sample_s5.index == resume_at)) begin
         resume_pending = 1'b0;
         ctrl_detect_search <= 1'b1;
-        ctrl_detect_resume_index <= resume_at;
+        ctrl_detect_resume_index <= resume_index;
       end
 
       if (ctrl_all_restart) begin
@@ -340,6 +342,7 @@ module fk_dm_detect_tb;
             end
             resume_pending = 1'b1;
             resume_at = sample_index_t'(values[F_END_SAMPLE]);
+            resume_index = sample_index_t'(values[F_SEARCH_FROM] - 1);
           end
         end
       end
