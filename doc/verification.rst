@@ -1296,10 +1296,10 @@ beat from the model, or none for a stand-in.
 Tests
 ~~~~~
 
-Bursts have the default repetitions (R = 32, K_det = 8, P = 6, K_a = 8) and
-the default gains except in ``extremes``, and 63 or 126 payload symbols except
-where a test needs another length. Waveform parameters are drawn from the
-seed.
+Bursts have the default repetitions (R = 32, K_det = 8, P = 6, K_a = 8) except
+in ``extremes`` and ``short_abut_reps``, the default gains except in
+``extremes``, and 63 or 126 payload symbols except where a test needs another
+length. Waveform parameters are drawn from the seed.
 
 .. list-table::
    :header-rows: 1
@@ -1461,6 +1461,26 @@ seed.
      - The same checks on nine bursts, six of them back to back after a
        burst of one symbol, whose extra repetition runs 128 samples into the
        next preamble. A listed known issue.
+   * - ``short_abut``
+     - Six groups of eight bursts back to back, all of N symbols, for N = 1
+       to 6, at Ec/N0 +10 dB, one sample a clock and ``m_axis_tready`` high.
+       Each burst has its own carrier offset, phase, clock offset and level,
+       the level log-uniform from 1/16 to 1/4. The first chip of each burst
+       comes one chip period and 0 to 1 sample after the last chip of the
+       burst before. A group follows 1,200 samples of noise at 0.0255 of full
+       scale, the noise of a burst at level 1/16, and is followed by 3,000
+       more. BURST_SYMS and a random CODE_SLOT are written before each group
+       with no sample in flight and STATUS reading SEARCH, so that no
+       detection can take the values of another group. Every burst must be
+       received whole. Its N beats must leave in order, beat j within 64
+       cycles of T_in + 57 with T_in the accept cycle of the sample k_last of
+       symbol j, each with its largest metric at the row of the symbol sent,
+       ``tlast`` on beat N - 1 only and ``tuser`` equal to CODE_SLOT. No
+       other beat may leave, and BURSTS must read the number of bursts sent.
+   * - ``short_abut_reps``
+     - The same checks on four groups, N = 1, 2, 3 and 6, with (R, K_det, P,
+       K_a) = (33, 15, 4, 4), the least R that the sum rule allows with
+       K_det = 15.
    * - ``freq_floor``
      - One noiseless burst of 63 symbols at level 1/4 with a carrier offset
        of -1/128 of the chip rate, no clock offset, phase 0 and its first

@@ -11,6 +11,10 @@ static int16_t dmt_wave_i[DMT_WAVE_CAP];
 static int16_t dmt_wave_q[DMT_WAVE_CAP];
 static int dmt_wave_len;
 
+/* payload symbols of the last burst that dmt_wave_burst made */
+static int dmt_sent[FK_DM_SYMS_MAX];
+static int dmt_sent_count;
+
 /* model state after reset: default registers, nothing taken yet */
 void dmt_model_reset(void) {
   fk_dm_default_config(&dmt_regs);
@@ -46,11 +50,14 @@ int dmt_wave_length(void) { return dmt_wave_len; }
 /* count samples holding one burst of random payload symbols after start samples */
 int dmt_wave_burst(int seed, double ecn0_db, double freq, double phase, double ppm, double start,
                    double level, int reps, int symbols, int count) {
+  dmt_sent_count = 0;
   if (count <= 0 || dmt_wave_len + count > DMT_WAVE_CAP || symbols <= 0) return 0;
   int *data = malloc(sizeof(int) * symbols);
   if (!data) return 0;
   uint64_t state = (uint64_t)seed * 7919u + 13u;
   for (int j = 0; j < symbols; j++) data[j] = (int)(fk_mix64_next(&state) >> 58);
+  for (int j = 0; j < symbols && j < FK_DM_SYMS_MAX; j++) dmt_sent[j] = data[j];
+  dmt_sent_count = symbols < FK_DM_SYMS_MAX ? symbols : FK_DM_SYMS_MAX;
   fk_dm_wave_t wave = {0};
   wave.ecn0_db = ecn0_db;
   wave.no_noise = ecn0_db > 90.0;
@@ -67,6 +74,10 @@ int dmt_wave_burst(int seed, double ecn0_db, double freq, double phase, double p
   dmt_wave_len += count;
   free(data);
   return 1;
+}
+
+int dmt_sent_symbol(int index) {
+  return index >= 0 && index < dmt_sent_count ? dmt_sent[index] : -1;
 }
 
 /* samples of one burst, preamble to last payload chip, at the clock offset */

@@ -26,6 +26,7 @@ module fk_demod_tb;
   import "DPI-C" function int dmt_burst_samples(input int reps, input int symbols, input real ppm);
   import "DPI-C" function int dmt_wave_noise(input int seed, input real level, input int count);
   import "DPI-C" function void dmt_wave_sample(input int k, output int in_i, output int in_q);
+  import "DPI-C" function int dmt_sent_symbol(input int index);
   import "DPI-C" function int dmt_preview(input int from, input int to, input int events);
   import "DPI-C" function void dmt_rng_seed(input int seed);
   import "DPI-C" function real dmt_uniform(input real low, input real high);

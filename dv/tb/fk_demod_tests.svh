@@ -820,6 +820,14 @@
         watchdog_cycles = 60_000;
         test_freq_floor();
       end
+      "short_abut": begin
+        watchdog_cycles = 400_000;
+        test_short_abut(1'b0);
+      end
+      "short_abut_reps": begin
+        watchdog_cycles = 300_000;
+        test_short_abut(1'b1);
+      end
       default: $fatal(1, "fk_demod_tb: no test %s", test_name);
     endcase
   end
@@ -1745,5 +1753,285 @@
     drain(800);
     expect_at_least("detections", count_detects, 1);
     apb_read_expect(ADDR_FREQ_EST, 32'hFFFF_8000, 1'b0, "FREQ_EST of the burst at -1/128");
+    finish_test();
+  endtask
+
+  // short bursts back to back, each from a transmitter of its own
+
+  localparam int ABUT_BURSTS = 8;
+  localparam int ABUT_LOOK_AHEAD = MF_HALF + 3;
+  localparam real ABUT_NOISE = 0.0255;
+
+  typedef struct {
+    int group;
+    int index;
+    int symbols;
+    real first_chip;
+    real chip_period;
+  } abut_burst_t;
+
+  typedef struct {
+    int burst;
+    int symbol;
+    int value;
+    bit last;
+    bit slot;
+    int k_last;
+  } abut_symbol_t;
+
+  typedef struct {
+    longint cycle;
+    int value;
+    bit last;
+    bit slot;
+  } abut_beat_t;
+
+  // kept in the module, because Verilator 5.052 emits C++ that does not compile for a write
+  // from a forked process to an associative array of the task
+  abut_burst_t abut_bursts[$];
+  abut_beat_t abut_taken[$];
+  longint abut_accepts[int];
+  int abut_sample_at[longint];
+
+  function automatic int largest_metric(logic [OUT_W-1:0] data);
+    int best;
+    best = 0;
+    for (int row = 1; row < ROWS; row++) begin
+      if (data[row*METRIC_W+:METRIC_W] > data[best*METRIC_W+:METRIC_W]) best = row;
+    end
+    return best;
+  endfunction
+
+  // where the chip that completes at input sample k lies among the bursts sent
+  function automatic string abut_place(int k, int reps);
+    real offset;
+    int repetition;
+    if (k < 0) return "no accepted sample";
+    foreach (abut_bursts[b]) begin
+      offset = real'(k - ABUT_LOOK_AHEAD) - abut_bursts[b].first_chip;
+      repetition = int'($floor(offset / (real'(CHIPS) * abut_bursts[b].chip_period)));
+      if (offset < 0.0 || repetition >= reps + 2 + abut_bursts[b].symbols) continue;
+      if (repetition < reps) begin
+        return $sformatf("preamble repetition %0d of burst %0d of N=%0d", repetition,
+                         abut_bursts[b].index, abut_bursts[b].symbols);
+      end else if (repetition < reps + 2) begin
+        return $sformatf("marker repetition %0d of burst %0d of N=%0d", repetition - reps,
+                         abut_bursts[b].index, abut_bursts[b].symbols);
+      end
+      return $sformatf("symbol %0d of burst %0d of N=%0d", repetition - reps - 2,
+                       abut_bursts[b].index, abut_bursts[b].symbols);
+    end
+    return $sformatf("noise at sample %0d", k);
+  endfunction
+
+  // For each N, eight bursts of N symbols after 1,200 samples of noise and before 3,000. Each
+  // burst's first chip comes one chip period and a fraction of a sample after the last chip
+  // of the burst before. A beat belongs to symbol j of a burst when it is beat j of its frame
+  // and leaves within 64 cycles of LATENCY after the accept of that symbol's sample k_last.
+  task automatic test_short_abut(bit edge_reps);
+    int lengths[$];
+    int reps;
+    int slot;
+    int base;
+    int count;
+    int frame_beat;
+    int received;
+    int strays;
+    int symbol_errors;
+    int group_received[$];
+    int group_strays[$];
+    int group_errors[$];
+    longint group_start[$];
+    real ppm;
+    real chip;
+    real start;
+    real first;
+    real next;
+    bit claimed[];
+    bit wrong[];
+    bit stray_open;
+    string outcome;
+    string stray_frames[$];
+    logic [APB_DATA_W-1:0] state;
+    logic [APB_DATA_W-1:0] design_bursts;
+    abut_symbol_t sent[$];
+
+    if (edge_reps) begin
+      set_reps(33, 15, 4, 4);
+      lengths = '{1, 2, 3, 6};
+    end else begin
+      lengths = '{1, 2, 3, 4, 5, 6};
+    end
+    reps = int'(regs[4]);
+    abut_bursts.delete();
+    abut_taken.delete();
+    abut_accepts.delete();
+    abut_sample_at.delete();
+    enable();
+
+    fork
+      forever begin
+        @(posedge clk);
+        if (s_axis_tvalid && s_axis_tready && drive_index >= 0) begin
+          abut_accepts[drive_index] = cycle;
+          abut_sample_at[cycle] = drive_index;
+        end
+        if (m_axis_tvalid && m_axis_tready) begin
+          abut_beat_t beat;
+          beat.cycle = cycle;
+          beat.value = largest_metric(m_axis_tdata);
+          beat.last = m_axis_tlast;
+          beat.slot = m_axis_tuser[0];
+          abut_taken.push_back(beat);
+        end
+      end
+    join_none
+
+    foreach (lengths[g]) begin
+      // With no sample in flight the state cannot change, so a write made while STATUS reads
+      // SEARCH is taken by the group's first detection and by no earlier one.
+      settle();
+      apb_read(ADDR_STATUS, state);
+      for (int tries = 0; tries < 8 && state != APB_DATA_W'(STATE_SEARCH); tries++) begin
+        add_noise(ABUT_NOISE, 500);
+        feed_rest();
+        settle();
+        apb_read(ADDR_STATUS, state);
+      end
+      if (state != APB_DATA_W'(STATE_SEARCH)) fail("no return to SEARCH before the next group");
+      slot = int'($urandom % 2);
+      configure(lengths[g], slot);
+
+      group_start.push_back(longint'(dmt_wave_length()));
+      add_noise(ABUT_NOISE, 1200);
+      start = dmt_uniform(0.0, 1.0);
+      for (int b = 0; b < ABUT_BURSTS; b++) begin
+        abut_burst_t burst;
+        base = dmt_wave_length();
+        ppm = dmt_uniform(-100.0, 100.0);
+        chip = 2.0 / (1.0 + ppm * 1e-6);
+        first = real'(base) + start;
+        next = first + real'((reps + 2 + lengths[g]) * CHIPS) * chip + dmt_uniform(0.0, 1.0);
+        count = int'($floor(next)) - base;
+        if (dmt_wave_burst(int'($urandom), 10.0, dmt_uniform(-0.004, 0.004),
+                           dmt_uniform(0.0, TWO_PI), ppm, start,
+                           (1.0 / 16.0) * (4.0 ** dmt_uniform(0.0, 1.0)), reps, lengths[g],
+                           count) == 0) begin
+          fail("the waveform does not fit the generator's buffer");
+        end
+        for (int j = 0; j < lengths[g]; j++) begin
+          abut_symbol_t symbol;
+          symbol.burst = abut_bursts.size();
+          symbol.symbol = j;
+          symbol.value = dmt_sent_symbol(j);
+          symbol.last = j == lengths[g] - 1;
+          symbol.slot = slot[0];
+          symbol.k_last = int'($floor(first + real'((reps + 2 + j) * CHIPS + CHIPS - 1) * chip)) +
+              ABUT_LOOK_AHEAD;
+          sent.push_back(symbol);
+        end
+        burst.group = g;
+        burst.index = b;
+        burst.symbols = lengths[g];
+        burst.first_chip = first;
+        burst.chip_period = chip;
+        abut_bursts.push_back(burst);
+        start = next - $floor(next);
+      end
+      add_noise(ABUT_NOISE, 3000);
+      feed_rest();
+    end
+    settle();
+    drain(200);
+
+    // each beat against the symbols sent
+    claimed = new[sent.size()];
+    wrong = new[abut_bursts.size()];
+    foreach (lengths[g]) begin
+      group_strays.push_back(0);
+      group_errors.push_back(0);
+      group_received.push_back(0);
+    end
+    strays = 0;
+    symbol_errors = 0;
+    frame_beat = 0;
+    stray_open = 1'b0;
+    foreach (abut_taken[t]) begin
+      abut_beat_t beat;
+      longint expected;
+      int match;
+      int k;
+      int group;
+      beat = abut_taken[t];
+      match = -1;
+      foreach (sent[s]) begin
+        if (sent[s].symbol == frame_beat && abut_accepts.exists(sent[s].k_last)) begin
+          expected = abut_accepts[sent[s].k_last] + longint'(LATENCY);
+          if (beat.cycle > expected - 64 && beat.cycle < expected + 64) match = s;
+        end
+      end
+      expected = beat.cycle - longint'(LATENCY);
+      k = abut_sample_at.exists(expected) ? abut_sample_at[expected] : -1;
+      group = 0;
+      foreach (group_start[g]) if (longint'(k) >= group_start[g]) group = g;
+      if (match >= 0 && !claimed[match]) begin
+        claimed[match] = 1'b1;
+        stray_open = 1'b0;
+        if (beat.value != sent[match].value) begin
+          symbol_errors++;
+          group_errors[group]++;
+          wrong[sent[match].burst] = 1'b1;
+          fail($sformatf("%s: largest metric at row %0d, symbol %0d sent", abut_place(k, reps),
+                         beat.value, sent[match].value));
+        end
+        if (beat.last != sent[match].last || beat.slot != sent[match].slot) begin
+          wrong[sent[match].burst] = 1'b1;
+          fail($sformatf("%s: tlast %0d tuser %0d, expected %0d %0d", abut_place(k, reps),
+                         beat.last, beat.slot, sent[match].last, sent[match].slot));
+        end
+      end else begin
+        strays++;
+        group_strays[group]++;
+        if (!stray_open) begin
+          stray_frames.push_back($sformatf("beat %0d of a frame at no burst, from %s", frame_beat,
+                                           abut_place(k, reps)));
+        end
+        stray_open = !beat.last;
+      end
+      frame_beat = beat.last ? 0 : frame_beat + 1;
+    end
+
+    // whole bursts, group by group
+    received = 0;
+    outcome = "";
+    foreach (abut_bursts[b]) begin
+      int beats;
+      beats = 0;
+      foreach (sent[s]) if (sent[s].burst == b && claimed[s]) beats++;
+      if (beats == abut_bursts[b].symbols && !wrong[b]) begin
+        received++;
+        group_received[abut_bursts[b].group]++;
+      end else if (beats == 0) begin
+        fail($sformatf("burst %0d of N=%0d lost", abut_bursts[b].index, abut_bursts[b].symbols));
+      end else begin
+        fail($sformatf("burst %0d of N=%0d received in part or with a wrong beat",
+                       abut_bursts[b].index, abut_bursts[b].symbols));
+      end
+      if (abut_bursts[b].index == 0) begin
+        outcome = {outcome, $sformatf(" N=%0d ", abut_bursts[b].symbols)};
+      end
+      outcome = {outcome, beats == abut_bursts[b].symbols && !wrong[b] ? "1" : "0"};
+    end
+    foreach (stray_frames[f]) fail(stray_frames[f]);
+    foreach (lengths[g]) begin
+      $display("group N=%0d: %0d of %0d bursts received whole, %0d beats at no burst, %0d symbol errors",
+               lengths[g], group_received[g], ABUT_BURSTS, group_strays[g], group_errors[g]);
+    end
+    apb_read(ADDR_BURSTS, design_bursts);
+    if (design_bursts != APB_DATA_W'(abut_bursts.size())) begin
+      fail($sformatf("BURSTS reads %0d after %0d bursts sent", design_bursts, abut_bursts.size()));
+    end
+    $display("RESULT %s: %0d of %0d bursts received, %0d beats at no burst, %0d symbol errors, BURSTS %0d, received by burst:%s",
+             test_name, received, abut_bursts.size(), strays, symbol_errors, design_bursts, outcome);
     finish_test();
   endtask
