@@ -167,16 +167,15 @@ of n::
     m = 128 (floor(n / 128) - 4) + (n mod 2)
     H_n = max(E_n, E_m),  E_m = 0 for m < 0
 
-When a false detection ends, the sum keeps the last products of the input
-it was made on for 128 (K_det + 1) samples while the energy loses the same
-repetitions. Once two or three of them are left, the sum has the spread of a
-sum of that many terms rather than K_det, and against E_n alone a strong input
-followed by weaker input can cross again at the phase of the old products.
-H keeps the energy of the strong input for 512 to 638 samples more. After a
-received burst no crossing counts until the sum holds none of its products
-(see Burst sequence), so there H only delays a weaker burst that follows (see
-Limits). Under a steady level E_m exceeds E_n only by the fluctuation of the
-energy.
+After a burst ends, the sum keeps its last products for 128 (K_det + 1)
+samples while the energy loses the same repetitions. Once two or three of
+them are left, the sum has the spread of a sum of that many terms rather than
+K_det, and with E_n alone a strong burst followed by weaker input was
+detected again 406 to 995 samples after its end (test ``late_detect``, every
+strong burst drawn). A weaker burst that began in that time was taken at the
+phase of the old products and failed the signal test. H keeps the energy of
+the strong burst for 512 to 638 samples more. Under a steady level E_m exceeds
+E_n only by the fluctuation of the energy.
 
 Threshold test. For a noiseless preamble at the right phase 64 abs(S_n) / E_n is
 1. The test compares that ratio with T = THRESH / 2^16 without a divide::
@@ -186,9 +185,8 @@ Threshold test. For a noiseless preamble at the right phase 64 abs(S_n) / E_n is
 
 The strict comparison keeps an input of zeros from crossing. A crossing counts
 only in SEARCH and only when n >= 128 (K_det + 1), so that the sums are full.
-After a received burst a crossing counts only from filtered sample
-n_e + 1 + 128 (K_det + 1), where n_e is the filtered sample that completed
-the burst's last chip (see Burst sequence).
+After a received burst whose marker is still in the sums a crossing counts
+later (see Burst sequence).
 
 Peak pick. The first crossing sample n_0 opens a window of 128 samples,
 n_0 to n_0 + 127. The peak n* is the sample of the window with the largest
@@ -493,23 +491,25 @@ runs one more repetition, which is despread by p as in MARKER and gives no
 beat, and stops at its last chip.
 
 Hold after a burst. Let n_e be the filtered sample that completed the chip at
-which the chip path stopped. The sums S and E still hold the burst's last
-K_det + 1 repetitions. When N is small these include the marker, whose
-products are full-size terms at the burst's own carrier offset. They would
-cross the threshold about one repetition into a preamble that follows at once
-and pull theta toward the old offset, and the residual rotation would then
-move the marker test to a wrong repetition. A crossing therefore counts only
-from filtered sample n_e + 1 + 128 (K_det + 1), from which the window of S
-holds no sample up to n_e + 1, as after a restart. The detector runs on
-through the burst and the hold, so a preamble that follows at once is
-crossed K_det + 1 repetitions into it, on sums of its own repetitions alone.
-Its peak then ends preamble repetition K_det or K_det + 1, counted from 0,
-and its first PULL-IN repetition is preamble repetition K_det + 2 or
-K_det + 3. With R >= K_det + P + K_a + 10 the marker comes at least seven
-repetitions after the last ESTIMATE repetition, which leaves room for a later
-first crossing. The end of a false detection has no hold. Its sums hold noise
-or the preamble on which it was made, and a preamble under way is to be
-crossed again as early as it can be.
+which the chip path stopped, and M the number of repetitions that it ran
+after the marker, which is N, or 2 when N is 1. The sums S and E then hold
+the burst's last K_det + 1 repetitions. When M <= K_det these include
+products of a marker repetition, which are full-size terms at the burst's
+own carrier offset. They would cross the threshold about one repetition into
+a preamble that follows at once and pull theta toward the old offset, and the
+residual rotation would then move the marker test to a wrong repetition. A
+crossing after such a burst therefore counts only from filtered sample
+n_e + 1 + 128 (K_det + 1 - M), when no product in S takes a marker
+repetition. After a burst with M > K_det there is no hold. The detector runs
+on through the burst and the hold, so a preamble that follows at once is
+found. A preamble that follows a burst of one symbol at once is crossed
+latest, about K_det repetitions into it. Its peak then ends preamble
+repetition K_det, counted from 0, and its first PULL-IN repetition is
+K_det + 3, so with R >= K_det + P + K_a + 10 the marker comes eight
+repetitions after the last ESTIMATE repetition, which leaves room for a
+later first crossing. The end of a false detection has no hold, so that a
+preamble on which the detection was made too early is crossed again as soon
+as it can be.
 
 Metrics
 -------
@@ -902,10 +902,18 @@ Limits
 * The detector's frequency estimate at the operating point has a spread of
   about 0.18 rad a repetition. The acquisition loop removes it during PULL-IN
   and ESTIMATE, and its residual lowers A / sigma at the signal test.
-* A burst that follows a received burst at once is first detected K_det + 1
-  repetitions into its preamble rather than about 2, because of the hold
-  after a burst, so it has K_det - 1 fewer repetitions to spare for a late
-  crossing.
+* A burst that follows at once a received burst of N <= K_det symbols is
+  first detected K_det + 1 - N repetitions into its preamble, or K_det after
+  a burst of one symbol, rather than about 2, because of the hold after a
+  burst. It has that many fewer repetitions to spare for a late crossing.
+* The hold follows every payload end, and the block cannot tell one at the
+  wrong place from the right one. When a short burst is taken late, its
+  payload ends inside the next burst's preamble and the hold can delay that
+  burst past its marker.
+* The end of a false detection has no hold. When a burst is detected late and
+  fails the signal test near its end, its marker is still in the sums and a
+  preamble that follows at once can cross 2 or 3 repetitions in, with theta
+  pulled toward the old offset.
 * A burst that begins shortly after the end of a stronger one is detected
   later, because H holds the stronger burst's energy. In ``strong_step`` the
   second burst, 12 dB weaker and 300 samples after the first, was detected 5 or

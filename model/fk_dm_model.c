@@ -356,11 +356,14 @@ static void detector(fk_dm_t *dm) {
   det->crossed = n >= (int64_t)PHASES * (dm->regs.det_reps + 1) && power > level * level;
 }
 
-/* A received burst's last repetitions stay in the detector's sums, so after it crossings
-   count again only once the window holds none of its samples, as after a restart. */
+/* the detector's sums still hold a received burst's last K_det + 1 repetitions, so after a
+   burst whose marker is among them crossings count again only once it has left; the chip
+   path ran N repetitions after the marker, or 2 when N is 1 */
 static void resume_search(fk_dm_t *dm, int received) {
+  int after_marker = dm->cfg.burst_syms == 1 ? 2 : dm->cfg.burst_syms;
+  int hold = dm->regs.det_reps + 1 - after_marker;
   dm->search_from = dm->n + 1;
-  if (received) dm->search_from += (int64_t)PHASES * (dm->regs.det_reps + 1);
+  if (received && hold > 0) dm->search_from += (int64_t)PHASES * hold;
   dm->burst.search_from = dm->search_from;
 }
 
