@@ -174,17 +174,18 @@ The marker is found on the repetition after it, which is payload symbol 0,
 and the block enters PAYLOAD when that repetition is complete. The burst
 status registers are loaded then. The block leaves the burst at the last chip
 of symbol N - 1, or when N is 1 at the last chip of the repetition after
-symbol 0, and BURSTS counts it. After a false detection the threshold is
-tested again from the filtered sample after the one that completed that last
-chip. After a burst a crossing counts again only 128 (K_det + 1) filtered
-samples later, when the detector's sums hold none of the burst's samples. In
-every state but PAYLOAD the block emits nothing.
+symbol 0, and BURSTS counts it. The threshold is tested again from the
+filtered sample after the one that completed that last chip. After a burst
+whose marker is still in the detector's sums a crossing counts only once the
+marker has left them, 128 (K_det + 1 - M) filtered samples later, where M is
+N, or 2 when N is 1, and M <= K_det. In every state but PAYLOAD the block
+emits nothing.
 
 A preamble that starts directly after the previous burst's last chip is
-received, because the detector runs on every sample in every state. It is
-detected K_det + 1 repetitions into the preamble, and the rule for PRE_REPS
-leaves room for that. A preamble that arrives while the block is busy with a
-burst is not acted on.
+received, because the detector runs on every sample in every state. After a
+burst of one symbol it is detected about K_det repetitions into the
+preamble, and the rule for PRE_REPS leaves room for that. A preamble that
+arrives while the block is busy with a burst is not acted on.
 
 A burst returns to IDLE instead of SEARCH when CTRL.ENABLE is clear at its
 end.
@@ -487,15 +488,15 @@ Where requests meet
        checked against the state before the change, so it is refused in the
        cycle in which a burst ends in IDLE.
    * - A detection and the end of a burst
-     - Cannot meet. The threshold is tested again only from the filtered
-       sample after the burst's last chip, so DETECTS never counts in the
-       cycle in which FALSE_DETECTS or BURSTS counts.
+     - Cannot meet. A crossing counts again at the earliest from the
+       filtered sample after the burst's last chip, so DETECTS never counts
+       in the cycle in which FALSE_DETECTS or BURSTS counts.
    * - A preamble detected during a burst
      - Ignored. Only a detection in SEARCH is taken.
    * - The end of a burst, and its last symbol's beat
      - The block is back in SEARCH while the last symbol is still processed.
-       The beat keeps the burst's code slot and ``tlast``, and a detection
-       that follows at once cannot change them.
+       The beat keeps the burst's code slot and ``tlast``, and a later
+       detection cannot change them.
    * - A beat's write to the output buffer, and an ``m_axis`` handshake
      - The handshake frees room from the next cycle (see Output buffer and
        truncation).

@@ -202,14 +202,15 @@ own, ``ctrl_decide_det_reps``, for the timing scale U. The configuration
 sampled at detection holds no K_det.
 
 A crossing counts only in SEARCH and only for a sample after the resume
-index. At the end of a false detection the control sets the resume index to
-the number of the filtered sample that completed its last chip, and at the
-end of a received burst to that number plus 128 (K_det + 1), with the K_det
-that it latched at the restart. After reset and after a restart the resume
-index is 0xFFFF, the number before sample 0, so every sample counts. A sample
-is after the resume index when its number less the index, taken modulo 2^16
-as a signed value, is positive. The hold of at most 2,048 samples keeps that
-difference negative in the cycle SEARCH resumes. The first such sample arms
+index. At the end of a burst the control sets the resume index to the number
+of the filtered sample that completed its last chip. At the end of a received
+burst it adds 128 (K_det + 1 - M) when M <= K_det, where M is the sampled
+BURST_SYMS, or 2 when that is 1, and K_det the value that it latched at the
+restart. After reset and after a restart the resume index is 0xFFFF, the
+number before sample 0, so every sample counts. A sample is after the resume
+index when its number less the index, taken modulo 2^16 as a signed value, is
+positive. The hold of at most 1,792 samples keeps that difference negative in
+the cycle SEARCH resumes. The first such sample arms
 the detector, which then stays armed until the control leaves SEARCH, so the
 wrap of the sample numbers never stops a search.
 

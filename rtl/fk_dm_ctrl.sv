@@ -38,6 +38,7 @@ module fk_dm_ctrl
 
   localparam int unsigned REP_W = PRE_REPS_W + 1;
   localparam sample_index_t RESUME_ANY = '1;
+  localparam int unsigned HOLD_W = (BURST_SYMS_W > REPS_W ? BURST_SYMS_W : REPS_W) + 1;
 
   typedef logic [REP_W-1:0] rep_t;
 
@@ -60,7 +61,6 @@ module fk_dm_ctrl
   logic false_end_q;
   dm_end_e end_cause_q;
   sample_index_t resume_index_q;
-  sample_index_t resume_hold;
   dm_timing_start_t timing_start_q;
   dm_symbol_info_t closing_info_q;
   dm_symbol_info_t current_info;
@@ -85,6 +85,9 @@ module fk_dm_ctrl
   logic marker_timeout;
   logic test_failed;
   logic [REPS_W:0] estimate_end;
+  logic [HOLD_W-1:0] after_marker;
+  logic [HOLD_W-1:0] hold_reps;
+  sample_index_t resume_hold;
 
   fk_dm_regs u_regs (
       .clk                  (clk),
@@ -299,10 +302,15 @@ module fk_dm_ctrl
 
   assign ctrl_timing_start = timing_start_q;
 
-  // Detector search window. A received burst's last repetitions stay in the detector's sums,
-  // so after it crossings count again only once the window holds none of its samples.
-  assign resume_hold = false_end_q ? '0 :
-      sample_index_t'(PHASES) * (sample_index_t'(det_reps_run_q) + sample_index_t'(1));
+  // detector search window
+  // The detector's sums hold the last K_det + 1 repetitions of a received burst, so when its
+  // marker is among them the search waits until it has left. The chip path ran N repetitions
+  // after the marker, or 2 when N is 1.
+  assign after_marker = config_q.burst_syms == burst_syms_t'(1) ? HOLD_W'(2) :
+      HOLD_W'(config_q.burst_syms);
+  assign hold_reps = HOLD_W'(det_reps_run_q) + HOLD_W'(1) - after_marker;
+  assign resume_hold = false_end_q || after_marker > HOLD_W'(det_reps_run_q) ? '0 :
+      sample_index_t'(PHASES) * sample_index_t'(hold_reps);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

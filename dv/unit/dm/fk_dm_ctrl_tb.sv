@@ -534,8 +534,8 @@ module fk_dm_ctrl_tb;
     repetition(STATE_PAYLOAD, SYMBOL_PAYLOAD, 1, 0, 0, 0, 0, 0, 0);
     repetition(STATE_PAYLOAD, SYMBOL_PAYLOAD, 2, 1, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_SEARCH, "SEARCH after the last symbol");
-    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP) + 16'(128 * 9),
-          "resume index at burst end, K_det + 1 repetitions on");
+    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP) + 16'(128 * 6),
+          "resume index at burst end, K_det + 1 - N repetitions on");
     check(end_seen.cause == END_PAYLOAD && int'(end_seen.marker_rep) == 21, $sformatf(
           "burst end cause %0d marker %0d", end_seen.cause, end_seen.marker_rep));
     read_expect(A_BURSTS, 1);
@@ -587,6 +587,8 @@ module fk_dm_ctrl_tb;
   // a burst of one symbol runs one repetition past it, despread as in MARKER
   task automatic test_one_symbol();
     accepted(A_BURST_SYMS, 32'd1);
+    accepted(A_PRE_REPS, 32'd63);
+    accepted(A_DET_REPS, 32'd15);
     write_expect(A_CTRL, 32'h1, 1'b0);
     detect_and_acquire(16'd9000, 2'sd0);
     preamble(6, 8, 1'b1);
@@ -596,13 +598,15 @@ module fk_dm_ctrl_tb;
     check(ctrl_state == STATE_PAYLOAD && ctrl_timing_ending, "one symbol: PAYLOAD, ending");
     repetition(STATE_PAYLOAD, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_SEARCH, "one symbol: SEARCH after the repetition past it");
-    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP) + 16'(128 * 9),
-          "one symbol: resume index K_det + 1 repetitions on");
+    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP) + 16'(128 * 14),
+          "one symbol at K_det 15: resume index K_det - 1 repetitions on");
     check(end_seen.cause == END_PAYLOAD && int'(end_seen.marker_rep) == 15, $sformatf(
           "one symbol: burst end cause %0d marker %0d", end_seen.cause, end_seen.marker_rep));
     read_expect(A_BURSTS, 2);
     read_expect(A_FALSE_DETECTS, 2);
     write_expect(A_CTRL, 32'h0, 1'b0);
+    accepted(A_DET_REPS, 32'd8);
+    accepted(A_PRE_REPS, 32'd32);
     accepted(A_BURST_SYMS, 32'd1008);
   endtask
 
