@@ -357,8 +357,7 @@ static void detector(fk_dm_t *dm) {
 }
 
 /* the detector's sums still hold a received burst's last K_det + 1 repetitions, so after a
-   burst whose marker is among them crossings count again only once it has left; the chip
-   path ran N repetitions after the marker, or 2 when N is 1 */
+   burst whose marker is among them crossings count again only once it has left */
 static void resume_search(fk_dm_t *dm, int received) {
   int after_marker = dm->cfg.burst_syms == 1 ? 2 : dm->cfg.burst_syms;
   int hold = dm->regs.det_reps + 1 - after_marker;

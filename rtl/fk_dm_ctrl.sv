@@ -302,14 +302,11 @@ module fk_dm_ctrl
 
   assign ctrl_timing_start = timing_start_q;
 
-  // detector search window
-  // The detector's sums hold the last K_det + 1 repetitions of a received burst, so when its
-  // marker is among them the search waits until it has left. The chip path ran N repetitions
-  // after the marker, or 2 when N is 1.
+  // detector search window, held after a received burst until its marker has left the sums
   assign after_marker = config_q.burst_syms == burst_syms_t'(1) ? HOLD_W'(2) :
       HOLD_W'(config_q.burst_syms);
   assign hold_reps = HOLD_W'(det_reps_run_q) + HOLD_W'(1) - after_marker;
-  assign resume_hold = false_end_q || after_marker > HOLD_W'(det_reps_run_q) ? '0 :
+  assign resume_hold = (false_end_q || after_marker > HOLD_W'(det_reps_run_q)) ? '0 :
       sample_index_t'(PHASES) * sample_index_t'(hold_reps);
 
   always_ff @(posedge clk or negedge rst_n) begin
