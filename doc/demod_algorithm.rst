@@ -492,9 +492,9 @@ beat, and stops at its last chip.
 
 Hold after a burst. Let n_e be the filtered sample that completed the chip at
 which the chip path stopped, and M the number of repetitions that it ran
-after the marker, which is N, or 2 when N is 1. The sums S and E then hold
-the burst's last K_det + 1 repetitions. When M <= K_det these include
-products of a marker repetition, which are full-size terms at the burst's
+after the marker, which is N, or 2 when N is 1. The sum S then holds
+products of the burst's last K_det + 1 repetitions. When M <= K_det these
+include products of a marker repetition, which are full-size terms at the burst's
 own carrier offset. They would cross the threshold about one repetition into
 a preamble that follows at once and pull theta toward the old offset, and the
 residual rotation would then move the marker test to a wrong repetition. A
@@ -503,7 +503,7 @@ n_e + 1 + 128 (K_det + 1 - M), when no product in S takes a marker
 repetition. After a burst with M > K_det there is no hold. The detector runs
 on through the burst and the hold, so a preamble that follows at once is
 found. A preamble that follows a burst of one symbol at once is crossed
-latest, about K_det repetitions into it. Its peak then ends preamble
+latest, about K_det + 1 repetitions into it. Its peak then ends preamble
 repetition K_det, counted from 0, and its first PULL-IN repetition is
 K_det + 3, so with R >= K_det + P + K_a + 10 the marker comes eight
 repetitions after the last ESTIMATE repetition, which leaves room for a
@@ -903,17 +903,18 @@ Limits
   about 0.18 rad a repetition. The acquisition loop removes it during PULL-IN
   and ESTIMATE, and its residual lowers A / sigma at the signal test.
 * A burst that follows at once a received burst of N <= K_det symbols is
-  first detected K_det + 1 - N repetitions into its preamble, or K_det after
-  a burst of one symbol, rather than about 2, because of the hold after a
-  burst. It has that many fewer repetitions to spare for a late crossing.
+  first detected about K_det + 2 - N repetitions into its preamble, or
+  K_det + 1 after a burst of one symbol, rather than about 2, because of the
+  hold after a burst. It has that many fewer repetitions to spare for a late
+  crossing.
 * The hold follows every payload end, and the block cannot tell one at the
   wrong place from the right one. When a short burst is taken late, its
   payload ends inside the next burst's preamble and the hold can delay that
   burst past its marker.
 * The end of a false detection has no hold. When a burst is detected late and
   fails the signal test near its end, its marker is still in the sums and a
-  preamble that follows at once can cross 2 or 3 repetitions in, with theta
-  pulled toward the old offset.
+  preamble that follows at once can cross early, with theta pulled toward
+  the old offset.
 * A burst that begins shortly after the end of a stronger one is detected
   later, because H holds the stronger burst's energy. In ``strong_step`` the
   second burst, 12 dB weaker and 300 samples after the first, was detected 5 or

@@ -183,7 +183,7 @@ emits nothing.
 
 A preamble that starts directly after the previous burst's last chip is
 received, because the detector runs on every sample in every state. After a
-burst of one symbol it is detected about K_det repetitions into the
+burst of one symbol it is detected about K_det + 1 repetitions into the
 preamble, and the rule for PRE_REPS leaves room for that. A preamble that
 arrives while the block is busy with a burst is not acted on.
 
