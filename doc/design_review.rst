@@ -662,13 +662,14 @@ after it.
        after the first takes its marker 1 to 14 repetitions late, or is
        lost. The model does the same.
      - Serious
-     - With the look-ahead marker test (row 47) the second burst takes its
-       marker one repetition late at 50 samples and is received from 150
-       samples on. Still listed as a known issue.
-     - ``make test-demod-sweep``, test ``short_gap``: one repetition late on
-       all 20 seeds at 50 samples, received on all 20 at 150 and 300
-       samples (with the earlier marker test: late on 38 of 40 runs at 50
-       and 150 samples, lost on 2).
+     - The false detection came from the first burst's marker, still in the
+       detector's sums. With the hold after a burst of row 53 no crossing
+       counts until the marker has left them, and the second burst is
+       received at 50, 150 and 300 samples.
+     - ``make test-demod-sweep``, test ``short_gap``: received on all 20
+       seeds at 50, 150 and 300 samples (with the look-ahead marker test of
+       row 47 and no hold, one repetition late on all 20 seeds at 50
+       samples).
    * - 41
      - At K_det = 1 and the default THRESH the detector can fire inside the
        first preamble repetition. The signal test then fails, and the false
@@ -878,13 +879,31 @@ found, with the last row from the synthesis runs on the changed RTL.
        signal test, so the burst is lost. Over seeds 1 to 20 this happened
        at up to 7 of 20 seeds at one position (20 bursts lost of the
        ``short_bursts_mixed`` runs, 27 of the ``short_bursts_close`` runs),
-       in the model as in the RTL.
+       in the model as in the RTL. Bursts of up to six symbols sent back to
+       back, each with its own carrier offset, are lost in the same way,
+       and payloads end at no burst's end.
      - Serious
-     - Not fixed. The cause has not been traced. The two tests are listed
-       known issues, and ``short_bursts`` keeps its bursts 3,000 samples
-       apart.
-     - ``make test-demod-sweep``, tests ``short_bursts_mixed`` and
-       ``short_bursts_close``, every record compared with the model.
+     - When a short burst ends, the detector's sums still hold its marker,
+       whose products are full-size terms at that burst's carrier offset.
+       The next preamble crossed about one repetition in, with theta pulled
+       toward the old offset, and its marker was taken at a wrong
+       repetition. After a received burst whose marker is still in the sums
+       a crossing now counts only once it has left, 128 (K_det + 1 - M)
+       samples after the burst's last chip, with M = N, or 2 when N is 1
+       (algorithm chapter, Burst sequence). A burst with M > K_det has no
+       hold. The model and the control unit's resume index carry the rule.
+     - ``make test-demod-sweep``, all 28 tests on seeds 1 to 20, with
+       ``short_bursts_mixed`` and ``short_bursts_close`` no longer listed,
+       and the new tests ``short_abut`` (eight bursts of each length from 1
+       to 6 symbols back to back at the reset values, each with its own
+       carrier offset, clock offset and level, every beat checked against
+       the symbols sent) and ``short_abut_reps`` (lengths 1, 2, 3 and 6 at
+       PRE_REPS 33, DET_REPS 15, PULL_REPS 4, AMP_REPS 4). Before the fix
+       ``make test-demod-top`` with the two new tests failed on seeds 1 to
+       5: ``short_abut`` lost 3 to 9 of 48 bursts with 10 to 31 beats at no
+       burst, ``short_abut_reps`` 1 to 3 of 32 with 22 to 40. The control
+       unit's testbench checks the resume index after bursts of three
+       symbols at K_det 8 and of one symbol at K_det 15.
    * - 54
      - Review of the timing change of row 52. The old and new recovery
        agree on every two-valued input (a combinational miter proved equal
@@ -982,3 +1001,35 @@ found, with the last row from the synthesis runs on the changed RTL.
      - ``make test`` on both builds, test ``shiftwrap``, which puts Z into
        the entry from the testbench after reset and failed on seeds 1 to 3
        (gf32) and 1 and 2 (gf64) before the mend.
+   * - 59
+     - Review of the hold after a burst of row 53. Its first form held the
+       search for 128 (K_det + 1) samples after every received burst. A
+       review found it correct and the model equal to the RTL to the
+       sample, across the wrap of the sample numbers and with input gaps,
+       at K_det 1, 8 and 15. It also found that every burst after a long
+       one was detected later (10 repetitions into its preamble instead of
+       3 to 7 after one 12 dB stronger in ``late_detect``) for no gain,
+       because the fault needs the marker in the sums, that the repetition
+       counts in the algorithm chapter were one off, that nothing checked
+       the hold's dependence on K_det (a copy with the hold fixed at 9
+       repetitions passed the control unit's testbench and the ten top-level
+       tests it was run on), and that a payload ended at a wrong place
+       also holds the search.
+     - Minor
+     - The hold now lasts only while the marker is in the sums, 128 (K_det
+       + 1 - M) samples with M = N, or 2 when N is 1, and none when
+       M > K_det, so bursts after long ones are detected as before. A
+       second review of that form found it correct, with no product in S
+       taking a marker repetition when the hold ends and the model equal to
+       the RTL at K_det 1, 8 and 15 for N up to K_det + 3. It found the
+       chapter's detection figures one off again, which were mended, and
+       that the hold is a few samples longer than the marker needs, which
+       costs one repetition. The hold after a wrong payload end, the
+       missing hold after a false detection that ends with a marker in the
+       sums and the extra samples are listed limits.
+     - ``make test-demod-sweep``: ``late_detect`` first detections 6 or 7
+       repetitions in at 0 and 100 samples, as before the hold, and
+       ``short_abut_reps`` at K_det 15. The control unit's testbench
+       (``make test-demod``) checks the resume index at K_det 8 and 15. The
+       reviews' model probes and testbench copies were run outside the make
+       targets and are not part of the project.

@@ -1456,11 +1456,11 @@ length. Waveform parameters are drawn from the seed.
    * - ``short_bursts_mixed``
      - The same checks on nine bursts of one and two symbols, three of them
        back to back after a burst of two symbols and the others 300 or 600
-       samples after the one before. A listed known issue.
+       samples after the one before.
    * - ``short_bursts_close``
      - The same checks on nine bursts, six of them back to back after a
        burst of one symbol, whose extra repetition runs 128 samples into the
-       next preamble. A listed known issue.
+       next preamble.
    * - ``short_abut``
      - Six groups of eight bursts back to back, all of N symbols, for N = 1
        to 6, at Ec/N0 +10 dB, one sample a clock and ``m_axis_tready`` high.
@@ -1537,14 +1537,26 @@ Results
        build apart. ``freq_floor``: one detection with theta = -32,768 in the
        design and the model, 88 repetitions and symbols, one burst and 63
        beats compared, FREQ_EST read as -32,768.
-   * - ``make test-demod-sweep`` (seeds 1 to 20, 26 tests each), in the
-       ``.ci/run`` of this tree
-     - 490 passed, 0 failed, and 30 runs of ``short_bursts_mixed`` and
-       ``short_bursts_close`` failed as listed known issues. The 490 runs
-       compared 227,322 repetitions and symbols, 4,107 detections (1,345 of
-       them false) and 133,549 beats. 132,869 beats had their latency
-       checked: 132,789 were valid at exactly T_in + 57 with the buffer
-       empty and 80 later behind pending beats, none early.
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 28 tests each), with the
+       hold after a burst
+     - 560 of 560 passed, no listed known issue, in 5.4 minutes with five
+       jobs. The runs compared 272,864 repetitions and symbols, 5,336
+       detections (735 of them false) and 139,198 beats. 138,518 beats had
+       their latency checked: 138,438 were valid at exactly T_in + 57 with
+       the buffer empty and 80 later behind pending beats, none early.
+       ``short_abut`` and ``short_abut_reps`` received every burst whole on
+       every seed, with no beat at no burst and no symbol error.
+       ``short_gap`` received the second burst at 50, 150 and 300 samples on
+       every seed. In ``late_detect`` the weak burst after a strong one of 16
+       symbols was first detected 6 or 7 repetitions into its preamble at 0
+       and 100 samples and 2 or 3 from 1,200 samples on, as without the
+       hold, and ``strong_step`` 5 or 6.
+   * - ``make test-demod-top DEMOD_TB_TESTS="short_abut short_abut_reps"``
+       (seeds 1 to 5), before the hold after a burst
+     - Both failed on every seed, with the design equal to the model on
+       every record. ``short_abut`` lost 3 to 9 of its 48 bursts, with 10
+       to 31 beats at no burst, and ``short_abut_reps`` 1 to 3 of 32, with
+       22 to 40.
    * - ``make test-demod-top`` (SEED = 7) and ``make test-demod-sweep
        DEMOD_SWEEP_SEEDS="1 2 3 4"``, with the event cycle checks
      - 26 of 26 passed at SEED = 7. On the four seeds 99 passed, 0 failed,
@@ -1604,7 +1616,8 @@ Results
        compared 411 repetitions and symbols, 17 bursts and 13 beats. The
        target took 9 minutes with the builds.
    * - ``make test-demod-sweep DEMOD_TB_TESTS="short_bursts
-       short_bursts_mixed short_bursts_close"`` (seeds 1 to 20)
+       short_bursts_mixed short_bursts_close"`` (seeds 1 to 20), before the
+       hold after a burst
      - 30 passed, 0 failed, 30 listed known issues. ``short_bursts`` passed
        on every seed with every burst received, the two at 0 dB included,
        and compared 8,220 repetitions and symbols, 360 detections (160 of
