@@ -179,8 +179,11 @@ then restructured for timing with no cycle changed, and tests were added
 for short bursts, bursts after a stronger one, the marker test's bounds and
 the demodulator's saturations. The code slot tables now take each write
 one cycle after its access phase, from registers that reset cannot reach,
-so that a reset at any instant leaves every entry old or new. Each table
-says which figures were measured again on this tree.
+so that a reset at any instant leaves every entry old or new. After a
+burst whose marker is still in the detector's sums, the demodulator now
+counts no crossing until the marker has left them, so that short bursts
+sent back to back are received. Each table says which figures were
+measured again on this tree.
 
 ### Decoder
 
@@ -301,10 +304,11 @@ after that. The decoder builds took 14 (gf32) and 17 (gf64) minutes.
 | Figure | Result | Target |
 | --- | --- | --- |
 | Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat, each inequality of the marker test decides alone at its bound | 41 passed, 0 failed, 1 listed known issue (the second operating-point burst, which the decoder loses at its offset of 1) | |
-| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 12 peaks (211 threshold tests decided by the held energy), timing 9,426 strobes, carrier 9,920 chips (256 at the corners of the range, clamped by the derotator), correlator 3,042 checks (42 markers found in 104 tests, 90 of them at a bound of one inequality), decision 72,123 checks, output 1,448 checks, back end together 1,680 checks, control 981 checks | |
-| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 26 of 26 passed, the two listed known issues among them on this seed | |
-| The same on seeds 1 to 20 (`make test-demod-sweep`) | 490 passed, 0 failed, 30 failed as listed known issues (`short_bursts_mixed` and `short_bursts_close`); the 490 compared 227,322 symbols, 4,107 detections (1,345 false) and 133,549 beats | |
-| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 132,789 such beats, none early (80 more were later, behind pending beats) | 57 cycles, the specification's |
+| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 11 peaks (211 threshold tests decided by the held energy), timing 8,501 strobes, carrier 8,576 chips (256 at the corners of the range, clamped by the derotator), correlator 3,042 checks (42 markers found in 104 tests, 90 of them at a bound of one inequality), decision 72,114 checks, output 1,448 checks, back end together 1,666 checks, control 999 checks | |
+| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 28 of 28 passed | |
+| The same on seeds 1 to 20 (`make test-demod-sweep`) | 560 passed, 0 failed, no listed known issue; 272,864 symbols, 5,336 detections (735 false) and 139,198 beats compared | |
+| Short bursts back to back, each with its own carrier offset, clock offset and level, every beat checked against the symbols sent (`make test-demod-sweep`, tests `short_abut` and `short_abut_reps`, seeds 1 to 20) | every burst received whole, no beat at no burst, no symbol error: 48 bursts of 1 to 6 symbols a run at the reset values, and 32 of 1, 2, 3 and 6 symbols at PRE_REPS 33, DET_REPS 15, PULL_REPS 4, AMP_REPS 4 | |
+| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 138,438 such beats, none early (80 more were later, behind pending beats) | 57 cycles, the specification's |
 | Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,081 cycles | |
 | Chain on the model of release 1.1, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 49 to 52 at 1.5 dB, 41 to 44 at 1.6 dB, 45 to 48 at 1.7 dB) | FER 4.38e-2, 9.75e-3 and 3.25e-3; FER 1e-2 at 1.60 dB against 1.43 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`), a loss of 0.17 dB; 6, 3 and 3 bursts missed | loss of 1.0 dB or less at 20,000 bursts a point |
 | Chain on the model of this tree, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 73, 76, 79 and 82 at 1.4 dB, 71, 74, 77 and 80 at 1.5 dB, 72, 75, 78 and 81 at 1.6 dB) | FER 6.92e-2, 1.38e-2 and 3.55e-3; FER 1e-2 at 1.52 dB against 1.29 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`, offset 1), a loss of 0.23 dB; 11, 5 and 5 bursts missed, all at the signal test; marker at a wrong repetition in 6, 5 and 2 bursts | loss of 1.0 dB or less at 20,000 bursts a point |
@@ -318,27 +322,34 @@ after that. The decoder builds took 14 (gf32) and 17 (gf64) minutes.
 
 | Figure (`make synth`, slow corner, 96 MHz) | fk_demod | Target |
 | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.21 ns (release 1.1: +1.23 ns) | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, with the 1 ns margin held back | -1.53 ns (detector, `scaled_s13` to `level_square_s14`) | |
-| Critical path after repair | the argmax row select (`cycle_q` to `best_im_q`) | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.40 ns (release 1.1: +1.23 ns) | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, with the 1 ns margin held back | -1.62 ns (timing interpolator, `window_s6` to `t1_part_s7`) | |
+| Critical path after repair | the argmax row select (`cycle_q` to `best_re_q`) | |
 | Cells (registers), area, macros | 159 k (19.0 k), 4.17 mm², 20 x 2P 256x32 | |
-| Run time on 8 threads, peak memory | 2 minutes on a loaded machine, 1.07 GB | |
+| Run time on 8 threads, peak memory | 37 s, 0.76 GB | |
 
 | Figure (`make pnr`, 96 MHz) | fk_demod, whole | Target |
 | --- | --- | --- |
-| Cells (registers), SRAM macros | 177 k (19.0 k), 20 x 2P 256x32 | |
-| Cell area, of which macros; die | 4.33 mm², 1.93 mm²; 2.80 x 2.80 mm | |
+| Cells (registers), SRAM macros | 178 k (19.0 k), 20 x 2P 256x32 | |
+| Cell area, of which macros; die | 4.31 mm², 1.93 mm²; 2.80 x 2.80 mm | |
 | Unrouted nets, router violations | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.48 / +5.05 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.26 / +0.14 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +3.37 / +1.15, +7.51 / +0.47 ns | 0 or more |
+| Worst setup slack, slow / fast | +1.64 / +5.22 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.18 / +0.12 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +3.69 / +1.00, +7.65 / +0.42 ns | 0 or more |
 | Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 63,903 compare points, 20 macros at their pins | proved |
-| Flow run time, largest step's memory | 28 minutes on a loaded machine, 1.6 GB; the two equivalence steps 6 minutes on 2 threads | |
-| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 132 s with a 5 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
+| Flow run time, largest step's memory | 6 minutes, 1.7 GB; the two equivalence steps 83 s and 12 s on 8 threads | |
+| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 86 s with a 3 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
 | Control outputs known from the first clock edge to the first handshake (`make gls-dm`) | 4 edges in reset and 7 after release, all known | all known |
 
-Every figure of the demodulator above was measured on the RTL of this tree,
-except the rows marked release 1.1.
+Every figure of the demodulator above was measured on the RTL and model of
+this tree, except the rows marked release 1.1 and the model's runs without
+`--follow` (the chain on the model, the missed bursts and marker errors
+after noise, and the false detections on noise), which were not run again.
+In those runs each burst follows a restart, and a burst of 1,008 symbols,
+or one stopped at its first beat, has no hold after it. The demodulator was
+laid out again for this tree with the demodulator's targets of `make pnr`,
+its two equivalence steps and `make gls-dm`. The decoder's layouts were not
+run again, because its RTL is unchanged.
 Its layout synthesizes the decision and output units with their borders kept
 (1.8 % more cells than the flat build of `make synth`), so that the
 equivalence check can decide their products.
@@ -496,12 +507,12 @@ Burst demodulator:
 - The missed-burst and marker counts at the worst offsets come from 20,000
   bursts in the acquisition-only mode, which stops each burst at its first
   payload beat.
-- A burst that begins within 1,500 samples of the end of one 12 dB stronger
-  is first detected 4 to 7 repetitions into its preamble rather than 2,
+- A burst that begins within 1,000 samples of the end of one 12 dB stronger
+  is first detected 3 to 7 repetitions into its preamble rather than 2,
   because the threshold test's held energy still holds the stronger burst's
-  (test `late_detect`, 240 bursts at 0 to 2,000 samples, all received). A
-  burst at 1.6 dB right after one 10 dB stronger is first detected 10 to 12
-  repetitions in. At random offsets 11 of 20,000 such bursts were missed
+  (test `late_detect`, 240 bursts of 16 symbols at 0 to 2,000 samples, all
+  received). A burst at 1.6 dB right after one 10 dB stronger is first
+  detected 10 to 12 repetitions in. At random offsets 11 of 20,000 such bursts were missed
   (5.5e-4, within the target of 1e-3 but with an upper 95 % bound of 9.1e-4),
   and at the worst offsets 65 of 20,000 (3.25e-3), which misses the target:
   those were first detected 17 to 25 repetitions in, too late for the marker,
@@ -511,25 +522,41 @@ Burst demodulator:
   those 20,000 bursts. The follow-on mode draws the measured burst's level
   from 0.0625 to 0.079 of full scale, so that the stronger one stays within
   1/4, and gives the stronger burst 32 payload symbols.
+- A burst that follows at once a received burst of N <= K_det symbols is
+  first detected about K_det + 2 - N repetitions into its preamble, or
+  K_det + 1 after a burst of one symbol, because crossings count again only
+  once the ended burst's marker has left the detector's sums. At PRE_REPS 33,
+  DET_REPS 15, PULL_REPS 4 and AMP_REPS 4 such a burst after one of one
+  symbol takes its first PULL_IN repetition at preamble repetition 18, by the
+  marker repetitions that test `short_abut_reps` reports, and every burst was
+  received. A burst detected later still for another reason has that many
+  fewer repetitions to spare. The hold is a few samples longer than the
+  marker needs, because the sample that ends a burst comes a few samples
+  after its last chip, and that delays the crossing by one repetition. A
+  model probe outside the make targets with the hold 4 samples shorter
+  crossed one repetition earlier and received every burst, but that form
+  has not been reviewed.
+- The hold after a burst follows every payload end, and the block cannot tell
+  one at a wrong place from the right one. When a short burst is detected
+  late, its payload ends inside the next burst's preamble and the hold can
+  delay that burst past its marker. In a probe outside the make targets with
+  an earlier form of the hold, which held for 128 (K_det + 1) samples after
+  every burst, such a following burst was received 19 and 13 of 40 times
+  against 35 and 31 without the hold. The form of this tree, which holds only
+  while the marker is in the sums, was not probed for this case. The end of
+  a false detection has no hold. In the same probe a burst detected late that
+  failed the signal test near its end left its marker in the sums, so that
+  the next burst crossed 2 or 3 repetitions in with its frequency estimate
+  off by more than 2,000 in 28 of 119 cases, though it was received every
+  time.
 - A false detection keeps the block busy for about 2,200 samples until the
   signal test rejects it. A burst whose preamble starts 100 samples after
   such a detection (made on noise at THRESH = 700 in test `late_detect`) is
-  first detected 17 repetitions into its preamble and takes its marker one
-  repetition late on 7 of 20 seeds; from 400 samples on it is received. A
-  burst of 4 symbols is followed by a false detection 124 or 125 samples
-  after its end, and a second burst 50 samples later takes its marker one
-  repetition late on all 20 seeds; from 150 samples on it is received (test
-  `short_gap`). The model does the same in every case, so these are the
-  algorithm's, and they break design-review row DM1 (rows 39 and 40).
-- A burst that starts right after a burst of one or two symbols, back to
-  back as the interface allows, can be lost: its payload ends 14 repetitions
-  early, one beat goes out from the wrong repetition and the next detection
-  fails the signal test. The model does the same. The tests
-  `short_bursts_mixed` and `short_bursts_close` are listed known issues for
-  it (lost at up to 7 of 20 seeds at one position), and the cause has not
-  been traced (design-review row 53). `short_bursts`, which gates CI, keeps
-  its bursts of one and two symbols 3,000 samples apart. No chain test runs
-  BURST_SYMS = 1 or 2, because the chain's bursts are codewords.
+  first detected 17 or 18 repetitions into its preamble and takes its marker
+  one repetition late on 7 of 20 seeds; from 400 samples on it is received.
+  The model does the same, so this is the algorithm's, and it breaks
+  design-review row DM1 (row 39). No chain test runs BURST_SYMS = 1 or 2,
+  because the chain's bursts are codewords.
 - `make dmrtlfer` comes from release 1.1, with the marker test of one
   repetition at a time, the threshold test on the energy alone and the
   decoder's Q' of 6 bits for the update. It was not run on this tree.
@@ -537,7 +564,10 @@ Burst demodulator:
   preamble repetition, the signal test fails, and the false detection lasts
   past most of the preamble, so the burst is lost (test `extremes`, 10 of 20
   seeds, in the model as in the RTL). The interface gives no threshold for
-  each K_det.
+  each K_det. At K_det = 1 there is never a hold after a burst, and a model
+  probe outside the make targets at PRE_REPS 13 with bursts of 1 to 4
+  symbols back to back gave payloads that ended at no burst's end (116 in
+  1,600 bursts), as before the hold.
 - The chain tests run two or three bursts a test and the full code once, and
   `make dmrtlfer` six bursts a point by default (a burst takes about 50 s of
   one core), so they show that the RTL matches the models on noisy bursts and
@@ -557,8 +587,8 @@ Burst demodulator:
   apart the one-step check through the synthesis stages was stopped
   unfinished after 43 minutes. No fault has been planted in a demodulator
   netlist to show that either step reports it.
-- Hold at the fast corner is +0.14 ns on the demodulator (a detector history
-  macro's data pin), positive but under the 0.2 ns that repair aims for.
+- Hold at the fast corner is +0.12 ns on the demodulator (a detector history
+  macro's address pin), positive but under the 0.2 ns that repair aims for.
 - The gate-level test of the demodulator compares its ports alone. The
   symbol and burst records, and the tests `back_to_back`, `requests` and
   `enable_at_end` that read inside the block, are not run on the netlist.
