@@ -337,8 +337,8 @@ after that. The decoder builds took 14 (gf32) and 17 (gf64) minutes.
 | Worst hold slack, slow / fast | +0.18 / +0.12 ns | 0 or more |
 | Worst recovery / removal slack of the reset tree, slow / fast | +3.69 / +1.00, +7.65 / +0.42 ns | 0 or more |
 | Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 63,903 compare points, 20 macros at their pins | proved |
-| Flow run time, largest step's memory | 6 minutes, 1.7 GB; the two equivalence steps 83 s and 12 s on 8 threads | |
-| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 86 s with a 3 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
+| Flow run time, largest step's memory | 11 minutes on a loaded machine, 1.7 GB; the two equivalence steps 73 s and 10 s on 8 threads | |
+| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 81 s with a 2 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
 | Control outputs known from the first clock edge to the first handshake (`make gls-dm`) | 4 edges in reset and 7 after release, all known | all known |
 
 Every figure of the demodulator above was measured on the RTL and model of
