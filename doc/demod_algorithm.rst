@@ -151,7 +151,10 @@ repetitions at the same sample phase is ::
     S_n = sum over j = 0 to K_det - 1 of Dq_(n - 128 j)
 
 and is kept as S_n = S_(n-128) + Dq_n - Dq_(n - 128 K_det), which is exact
-because every term is an integer. The energy covers the same K_det
+because every term is an integer. After some bursts the sum is cleared (see
+Burst sequence): it then takes only the products Dq_m with m after the end
+of the burst, and S_(n-128) and Dq_(n - 128 K_det) count as zero where their
+sample is not after it. The energy covers the same K_det
 repetitions::
 
     E_n = sum over k = 0 to 64 K_det - 1 of |y_(n - 2 k)|^2
@@ -185,8 +188,8 @@ Threshold test. For a noiseless preamble at the right phase 64 abs(S_n) / E_n is
 
 The strict comparison keeps an input of zeros from crossing. A crossing counts
 only in SEARCH and only when n >= 128 (K_det + 1), so that the sums are full.
-After a received burst whose marker is still in the sums a crossing counts
-later (see Burst sequence).
+After a burst it counts from the filtered sample after the one that
+completed the burst's last chip (see Burst sequence).
 
 Peak pick. The first crossing sample n_0 opens a window of 128 samples,
 n_0 to n_0 + 127. The peak n* is the sample of the window with the largest
@@ -490,26 +493,32 @@ When N is 1, symbol 0 is found only after its last chip, so the chip path
 runs one more repetition, which is despread by p as in MARKER and gives no
 beat, and stops at its last chip.
 
-Hold after a burst. Let n_e be the filtered sample that completed the chip at
-which the chip path stopped, and M the number of repetitions that it ran
-after the marker, which is N, or 2 when N is 1. The sum S then holds
-products of the burst's last K_det + 1 repetitions. When M <= K_det these
-include products of a marker repetition, which are full-size terms at the burst's
-own carrier offset. They would cross the threshold about one repetition into
-a preamble that follows at once and pull theta toward the old offset, and the
-residual rotation would then move the marker test to a wrong repetition. A
-crossing after such a burst therefore counts only from filtered sample
-n_e + 1 + 128 (K_det + 1 - M), when no product in S takes a marker
-repetition. After a burst with M > K_det there is no hold. The detector runs
-on through the burst and the hold, so a preamble that follows at once is
-found. A preamble that follows a burst of one symbol at once is crossed
-latest, about K_det + 1 repetitions into it. Its peak then ends preamble
-repetition K_det, counted from 0, and its first PULL-IN repetition is
-K_det + 3, so with R >= K_det + P + K_a + 10 the marker comes eight
-repetitions after the last ESTIMATE repetition, which leaves room for a
-later first crossing. The end of a false detection has no hold, so that a
-preamble on which the detection was made too early is crossed again as soon
-as it can be.
+Clearing the sum after a burst. Let n_e be the filtered sample that
+completed the chip at which the chip path stopped, and M the number of
+repetitions that it ran after the marker, which is N, or 2 when N is 1. The
+sum S then holds products of the burst's last K_det + 1 repetitions. When
+M <= K_det these include products of a marker repetition, which are
+full-size terms at the burst's own carrier offset. They would cross the
+threshold about one repetition into a preamble that follows at once and pull
+theta toward the old offset, and the residual rotation would then move the
+marker test to a wrong repetition. After a received burst with M <= K_det
+the sum is cleared at n_e: from n_e + 1 on ::
+
+    S_n = sum over j = 0 to K_det - 1 with n - 128 j > n_e of Dq_(n - 128 j)
+
+A product Dq_m with m > n_e takes its earlier window from samples after
+n_e - 254, which lie in the burst's last two repetitions, both after the
+marker because M >= 2. The energy and the held energy run on. Crossings count
+from n_e + 1, so a preamble that follows at once is crossed once its own
+products in the sum reach the threshold, as a preamble that follows noise
+is, and theta is the angle of its products alone. When the payload ended at
+a wrong place inside the next burst's preamble, clearing drops the
+products of that preamble gathered so far, and the burst is crossed once
+they have refilled the sum. After a burst with M > K_det the sum holds no
+product of a marker repetition and is not cleared, so a preamble that the
+sums already hold is crossed at once. The end of a false detection does not
+clear the sum either, so that a preamble on which the detection was made
+too early is crossed again as soon as it can be.
 
 Metrics
 -------

@@ -175,17 +175,17 @@ and the block enters PAYLOAD when that repetition is complete. The burst
 status registers are loaded then. The block leaves the burst at the last chip
 of symbol N - 1, or when N is 1 at the last chip of the repetition after
 symbol 0, and BURSTS counts it. The threshold is tested again from the
-filtered sample after the one that completed that last chip. After a burst
-whose marker is still in the detector's sums a crossing counts only once the
-marker has left them, 128 (K_det + 1 - M) filtered samples later, where M is
-N, or 2 when N is 1, and M <= K_det. In every state but PAYLOAD the block
-emits nothing.
+filtered sample after the one that completed that last chip. After a
+received burst whose marker is still in the detector's sums, that is with
+M <= K_det, where M is N, or 2 when N is 1, the detector's sum is cleared at
+that sample and then holds only products of later samples. In every state
+but PAYLOAD the block emits nothing.
 
 A preamble that starts directly after the previous burst's last chip is
 received, because the detector runs on every sample in every state. After a
-burst of one symbol it is detected about K_det + 1 repetitions into the
-preamble, and the rule for PRE_REPS leaves room for that. A preamble that
-arrives while the block is busy with a burst is not acted on.
+burst whose sum was cleared it is detected once its own products in the sum
+reach the threshold, as after noise. A preamble that arrives while the block
+is busy with a burst is not acted on.
 
 A burst returns to IDLE instead of SEARCH when CTRL.ENABLE is clear at its
 end.

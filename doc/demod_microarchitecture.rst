@@ -117,7 +117,8 @@ symbol's processing starts.
        (``timing_carrier_chip_s10``).
        Carrier phase to table address.
    * - 11
-     - Repetition sum S_k.
+     - Repetition sum S_k, with the sum one repetition back and the leaving
+       product taken as zero after a clear.
      - Sine and cosine.
    * - 12, 13
      - Phase memory written at the end of 12. Power and level products.
@@ -203,16 +204,27 @@ sampled at detection holds no K_det.
 
 A crossing counts only in SEARCH and only for a sample after the resume
 index. At the end of a burst the control sets the resume index to the number
-of the filtered sample that completed its last chip. At the end of a received
-burst it adds 128 (K_det + 1 - M) when M <= K_det, where M is the sampled
-BURST_SYMS, or 2 when that is 1, and K_det the value that it latched at the
-restart. After reset and after a restart the resume index is 0xFFFF, the
-number before sample 0, so every sample counts. A sample is after the resume
-index when its number less the index, taken modulo 2^16 as a signed value, is
-positive. The hold of at most 1,792 samples keeps that difference negative in
-the cycle SEARCH resumes. The first such sample arms
-the detector, which then stays armed until the control leaves SEARCH, so the
-wrap of the sample numbers never stops a search.
+of the filtered sample that completed its last chip. After reset and after a
+restart the resume index is 0xFFFF, the number before sample 0, so every
+sample counts. A sample is after the resume index when its number less the
+index, taken modulo 2^16 as a signed value, is positive. The first such
+sample arms the detector, which then stays armed until the control leaves
+SEARCH, so the wrap of the sample numbers never stops a search.
+
+At the end of a received burst with M <= K_det, where M is the sampled
+BURST_SYMS, or 2 when that is 1, and K_det the value that the control
+latched at the restart, the control raises ``ctrl_detect_sum_clear`` for one
+cycle. The burst ends on the strobe of its last chip in cycle 10, and the
+control registers the pulse from it, so the pulse comes in the cycle in which
+the filtered sample n_e that completed that chip is in cycle 11 of the
+detector, and any later sample is in cycle 10 or before. The detector counts
+the samples that pass cycle 11 after n_e in a counter that the pulse sets to
+zero and that saturates at 2,048. Reset and a restart set it to 2,048, where
+no clear is in force. While the count is below 128 the sum read from the
+phase memory enters the repetition sum as zero, and while it is below
+128 K_det the leaving product does, which gives the algorithm chapter's sum
+after n_e exactly. Sample n_e itself takes the count before the pulse. The
+memories, the correlation words and the energies are not touched.
 
 The first crossing in SEARCH, at sample k_0, is the detection. It opens a peak
 window of 128 samples, the crossing sample included, which keeps the first
@@ -543,6 +555,13 @@ change only between bursts or on an APB write.
      - ctrl, detect
      - Crossings count in SEARCH, for samples after the resume index. The
        index is 0xFFFF after reset and after a restart.
+   * - ``ctrl_detect_sum_clear``
+     - logic
+     - ctrl, detect
+     - One-cycle pulse after the end of a received burst with M <= K_det,
+       in the cycle in which the sample that ended it is in the detector's
+       cycle 11. The repetition sum holds no product of that sample or an
+       earlier one from the next sample on.
    * - ``ctrl_detect_det_reps``, ``ctrl_detect_thresh``
      - ``logic [REPS_W-1:0]``, ``logic [THRESH_W-1:0]``
      - ctrl, detect

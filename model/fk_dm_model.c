@@ -65,6 +65,7 @@ struct fk_dm {
   int peak_active;
   int64_t cross;
   int64_t search_from;
+  int64_t sum_end; /* the sum holds no product of this sample or an earlier one */
   int64_t peak;
   int64_t peak_power;
   int64_t peak_before;
@@ -253,6 +254,7 @@ void fk_dm_restart(fk_dm_t *dm, const fk_dm_config_t *cfg) {
   dm->cfg = *cfg;
   dm->state = FK_DM_SEARCH;
   dm->n = -1;
+  dm->sum_end = INT64_MIN / 2;
 }
 
 fk_dm_t *fk_dm_new(const fk_dm_config_t *cfg) {
@@ -318,15 +320,20 @@ static void detector(fk_dm_t *dm) {
   int64_t d_im = cq_im * old_re - cq_re * old_im;
   int64_t dq_re = asr(d_re + 8, 4);
   int64_t dq_im = asr(d_im + 8, 4);
-  int64_t gone = (n - (int64_t)PHASES * dm->regs.det_reps) & (D_RING - 1);
-  dm->s_re[phase] += dq_re - dm->dq_re[gone];
-  dm->s_im[phase] += dq_im - dm->dq_im[gone];
+  /* after the sum is cleared, the sum one repetition back and the leaving product count
+     only where their sample is after the end */
+  int64_t since_end = n - dm->sum_end;
+  int64_t span = (int64_t)PHASES * dm->regs.det_reps;
+  int64_t gone = (n - span) & (D_RING - 1);
+  int keep = since_end > PHASES;
+  int leave = since_end > span;
+  dm->s_re[phase] = (keep ? dm->s_re[phase] : 0) + dq_re - (leave ? dm->dq_re[gone] : 0);
+  dm->s_im[phase] = (keep ? dm->s_im[phase] : 0) + dq_im - (leave ? dm->dq_im[gone] : 0);
   dm->dq_re[n & (D_RING - 1)] = dq_re;
   dm->dq_im[n & (D_RING - 1)] = dq_im;
 
   /* energy over the same K_det repetitions as the sum */
   int64_t yr = y_at(dm, n, 0), yi = y_at(dm, n, 1);
-  int64_t span = (int64_t)PHASES * dm->regs.det_reps;
   int64_t orr = y_at(dm, n - span, 0), oi = y_at(dm, n - span, 1);
   dm->energy[n & 1] += yr * yr + yi * yi - orr * orr - oi * oi;
 
@@ -357,13 +364,14 @@ static void detector(fk_dm_t *dm) {
 }
 
 /* the detector's sums still hold a received burst's last K_det + 1 repetitions, so after a
-   burst whose marker is among them crossings count again only once it has left */
+   burst whose marker is among them the sum is cleared at its end */
 static void resume_search(fk_dm_t *dm, int received) {
   int after_marker = dm->cfg.burst_syms == 1 ? 2 : dm->cfg.burst_syms;
-  int hold = dm->regs.det_reps + 1 - after_marker;
+  int clear_sum = received && after_marker <= dm->regs.det_reps;
   dm->search_from = dm->n + 1;
-  if (received && hold > 0) dm->search_from += (int64_t)PHASES * hold;
+  if (clear_sum) dm->sum_end = dm->n;
   dm->burst.search_from = dm->search_from;
+  dm->burst.sum_clear = clear_sum;
 }
 
 static void start_tracking(fk_dm_t *dm) {
@@ -753,6 +761,7 @@ int64_t fk_dm_burst_field(const fk_dm_t *dm, int field) {
     case FK_DM_BURST_END: return b->end;
     case FK_DM_BURST_END_SAMPLE: return b->end_sample;
     case FK_DM_BURST_SEARCH_FROM: return b->search_from;
+    case FK_DM_BURST_SUM_CLEAR: return b->sum_clear;
     default: return 0;
   }
 }

@@ -121,6 +121,7 @@ typedef struct {
   int end;
   int64_t end_sample;
   int64_t search_from; /* first sample whose crossing counts after this end */
+  int sum_clear;       /* the detector's sum is cleared at this end */
 } fk_dm_burst_t;
 
 typedef struct fk_dm fk_dm_t;
@@ -204,7 +205,8 @@ enum {
   FK_DM_BURST_MARKER_REP,
   FK_DM_BURST_END,
   FK_DM_BURST_END_SAMPLE,
-  FK_DM_BURST_SEARCH_FROM
+  FK_DM_BURST_SEARCH_FROM,
+  FK_DM_BURST_SUM_CLEAR
 };
 int64_t fk_dm_symbol_field(const fk_dm_t *dm, int field, int index);
 int64_t fk_dm_burst_field(const fk_dm_t *dm, int field);
