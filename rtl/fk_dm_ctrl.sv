@@ -27,6 +27,7 @@ module fk_dm_ctrl
     output logic             [  THRESH_W-1:0] ctrl_detect_thresh,
     output logic                              ctrl_detect_search,
     output sample_index_t                     ctrl_detect_resume_index,
+    output logic                              ctrl_detect_sum_clear,
     output dm_timing_start_t                  ctrl_timing_start,
     output logic                              ctrl_timing_ending,
     output dm_symbol_info_t                   ctrl_corr_symbol,
@@ -38,7 +39,7 @@ module fk_dm_ctrl
 
   localparam int unsigned REP_W = PRE_REPS_W + 1;
   localparam sample_index_t RESUME_ANY = '1;
-  localparam int unsigned HOLD_W = (BURST_SYMS_W > REPS_W ? BURST_SYMS_W : REPS_W) + 1;
+  localparam int unsigned MARKER_REPS_W = (BURST_SYMS_W > REPS_W ? BURST_SYMS_W : REPS_W) + 1;
 
   typedef logic [REP_W-1:0] rep_t;
 
@@ -61,6 +62,7 @@ module fk_dm_ctrl
   logic false_end_q;
   dm_end_e end_cause_q;
   sample_index_t resume_index_q;
+  logic sum_clear_q;
   dm_timing_start_t timing_start_q;
   dm_symbol_info_t closing_info_q;
   dm_symbol_info_t current_info;
@@ -85,9 +87,7 @@ module fk_dm_ctrl
   logic marker_timeout;
   logic test_failed;
   logic [REPS_W:0] estimate_end;
-  logic [HOLD_W-1:0] after_marker;
-  logic [HOLD_W-1:0] hold_reps;
-  sample_index_t resume_hold;
+  logic [MARKER_REPS_W-1:0] after_marker;
 
   fk_dm_regs u_regs (
       .clk                  (clk),
@@ -302,25 +302,34 @@ module fk_dm_ctrl
 
   assign ctrl_timing_start = timing_start_q;
 
-  // detector search window, held after a received burst until its marker has left the sums
-  assign after_marker = config_q.burst_syms == burst_syms_t'(1) ? HOLD_W'(2) :
-      HOLD_W'(config_q.burst_syms);
-  assign hold_reps = HOLD_W'(det_reps_run_q) + HOLD_W'(1) - after_marker;
-  assign resume_hold = (false_end_q || after_marker > HOLD_W'(det_reps_run_q)) ? '0 :
-      sample_index_t'(PHASES) * sample_index_t'(hold_reps);
-
+  // detector search from the sample after the burst's last chip
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resume_index_q <= RESUME_ANY;
     end else if (restart) begin
       resume_index_q <= RESUME_ANY;
     end else if (burst_done) begin
-      resume_index_q <= timing_all_chip_s10.sample + resume_hold;
+      resume_index_q <= timing_all_chip_s10.sample;
+    end
+  end
+
+  // After a received burst with M <= K_det the detector's sum still holds the marker, so it is
+  // cleared. The pulse comes one cycle after the last strobe, when that strobe's sample is in
+  // the detector's cycle 11.
+  assign after_marker = config_q.burst_syms == burst_syms_t'(1) ? MARKER_REPS_W'(2) :
+      MARKER_REPS_W'(config_q.burst_syms);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_clear_q <= 1'b0;
+    end else begin
+      sum_clear_q <= burst_done && !false_end_q && after_marker <= MARKER_REPS_W'(det_reps_run_q);
     end
   end
 
   assign ctrl_detect_search = state_q == STATE_SEARCH;
   assign ctrl_detect_resume_index = resume_index_q;
+  assign ctrl_detect_sum_clear = sum_clear_q;
 
   // burst values, shown in the status registers from PAYLOAD
   always_ff @(posedge clk or negedge rst_n) begin

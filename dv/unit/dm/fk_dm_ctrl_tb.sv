@@ -71,6 +71,7 @@ module fk_dm_ctrl_tb;
   logic [THRESH_W-1:0] ctrl_detect_thresh;
   logic ctrl_detect_search;
   sample_index_t ctrl_detect_resume_index;
+  logic ctrl_detect_sum_clear;
   dm_timing_start_t ctrl_timing_start;
   logic ctrl_timing_ending;
   dm_symbol_info_t ctrl_corr_symbol;
@@ -89,6 +90,10 @@ module fk_dm_ctrl_tb;
   sample_index_t sample_now;
   dm_burst_end_t end_seen;
   bit apb_held;
+  int clears;
+  int clears_expected;
+  int clear_cycle;
+  int strobe_cycle;
 
   fk_dm_ctrl dut (
       .clk                     (clk),
@@ -117,6 +122,7 @@ module fk_dm_ctrl_tb;
       .ctrl_detect_thresh      (ctrl_detect_thresh),
       .ctrl_detect_search      (ctrl_detect_search),
       .ctrl_detect_resume_index(ctrl_detect_resume_index),
+      .ctrl_detect_sum_clear   (ctrl_detect_sum_clear),
       .ctrl_timing_start       (ctrl_timing_start),
       .ctrl_timing_ending      (ctrl_timing_ending),
       .ctrl_corr_symbol        (ctrl_corr_symbol),
@@ -139,6 +145,11 @@ module fk_dm_ctrl_tb;
       start_quarter_seen <= ctrl_timing_start.quarter;
     end
     if (ctrl_burst_end.valid) end_seen <= ctrl_burst_end;
+    if (timing_all_chip_s10.valid) strobe_cycle <= cycles;
+    if (ctrl_detect_sum_clear) begin
+      clears <= clears + 1;
+      clear_cycle <= cycles;
+    end
   end
 
   function automatic void check(bit ok, string what);
@@ -146,6 +157,17 @@ module fk_dm_ctrl_tb;
     if (!ok) begin
       errors++;
       $display("fk_dm_ctrl_tb: FAIL at cycle %0d: %s", cycles, what);
+    end
+  endfunction
+
+  // the sum clear after a burst end, once and in the cycle after the last strobe, or not at all
+  function automatic void expect_clear(bit want, string what);
+    clears_expected += int'(want);
+    check(clears == clears_expected, $sformatf(
+          "%s: %0d sum clears in all, expected %0d", what, clears, clears_expected));
+    if (want) begin
+      check(clear_cycle == strobe_cycle + 1, $sformatf(
+            "%s: sum clear in cycle %0d, last strobe in %0d", what, clear_cycle, strobe_cycle));
     end
   endfunction
 
@@ -534,8 +556,9 @@ module fk_dm_ctrl_tb;
     repetition(STATE_PAYLOAD, SYMBOL_PAYLOAD, 1, 0, 0, 0, 0, 0, 0);
     repetition(STATE_PAYLOAD, SYMBOL_PAYLOAD, 2, 1, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_SEARCH, "SEARCH after the last symbol");
-    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP) + 16'(128 * 6),
-          "resume index at burst end, K_det + 1 - N repetitions on");
+    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP),
+          "resume index at the end of a received burst");
+    expect_clear(1'b1, "three symbols at K_det 8");
     check(end_seen.cause == END_PAYLOAD && int'(end_seen.marker_rep) == 21, $sformatf(
           "burst end cause %0d marker %0d", end_seen.cause, end_seen.marker_rep));
     read_expect(A_BURSTS, 1);
@@ -553,6 +576,7 @@ module fk_dm_ctrl_tb;
     check(ctrl_state == STATE_SEARCH, "SEARCH after a failed signal test");
     check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP),
           "resume index at the end of a false detection");
+    expect_clear(1'b0, "failed signal test");
     check(end_seen.cause == END_SIGNAL_TEST, "end cause signal test");
     read_expect(A_FALSE_DETECTS, 1);
     read_expect(A_DETECTS, 2);
@@ -574,6 +598,9 @@ module fk_dm_ctrl_tb;
     repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_IDLE, "IDLE after a burst with ENABLE cleared");
     check(end_seen.cause == END_TIMEOUT, "end cause timeout");
+    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP),
+          "resume index at the end of a timeout");
+    expect_clear(1'b0, "marker timeout");
     read_expect(A_FALSE_DETECTS, 2);
     read_expect(A_DETECTS, 3);
     read_expect(A_BURSTS, 1);
@@ -598,8 +625,9 @@ module fk_dm_ctrl_tb;
     check(ctrl_state == STATE_PAYLOAD && ctrl_timing_ending, "one symbol: PAYLOAD, ending");
     repetition(STATE_PAYLOAD, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 1);
     check(ctrl_state == STATE_SEARCH, "one symbol: SEARCH after the repetition past it");
-    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP) + 16'(128 * 14),
-          "one symbol at K_det 15: resume index K_det - 1 repetitions on");
+    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP),
+          "one symbol: resume index at the end of the burst");
+    expect_clear(1'b1, "one symbol at K_det 15");
     check(end_seen.cause == END_PAYLOAD && int'(end_seen.marker_rep) == 15, $sformatf(
           "one symbol: burst end cause %0d marker %0d", end_seen.cause, end_seen.marker_rep));
     read_expect(A_BURSTS, 2);
@@ -637,6 +665,51 @@ module fk_dm_ctrl_tb;
     read_expect(A_DETECTS, 5);
   endtask
 
+  // a received burst of N symbols at K_det, the marker found at its second test
+  task automatic received_burst(input int symbols, input int det_reps, input sample_index_t peak);
+    write_expect(A_CTRL, 32'h0, 1'b0);
+    accepted(A_DET_REPS, 32'(det_reps));
+    accepted(A_BURST_SYMS, 32'(symbols));
+    write_expect(A_CTRL, 32'h1, 1'b0);
+    detect_and_acquire(peak, 2'sd0);
+    preamble(6, 8, 1'b1);
+    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 0);
+    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, 0, 0, 0, 0);
+    repetition(STATE_MARKER, SYMBOL_MARKER, 0, 0, 1, 1, 0, 0, 0);
+    if (symbols == 1) begin
+      repetition(STATE_PAYLOAD, SYMBOL_MARKER, 0, 0, 0, 0, 0, 0, 1);
+    end else begin
+      for (int index = 1; index < symbols; index++) begin
+        repetition(STATE_PAYLOAD, SYMBOL_PAYLOAD, index, index == symbols - 1, 0, 0, 0, 0,
+                   index == symbols - 1);
+      end
+    end
+    check(ctrl_state == STATE_SEARCH && end_seen.cause == END_PAYLOAD, $sformatf(
+          "%0d symbols at K_det %0d: state %0d, end cause %0d", symbols, det_reps, ctrl_state,
+          end_seen.cause));
+    check(ctrl_detect_resume_index == sample_now - 16'(STROBE_GAP), $sformatf(
+          "%0d symbols at K_det %0d: resume index at the end of the burst", symbols, det_reps));
+  endtask
+
+  // the sum is cleared after a received burst when M <= K_det, M being N or 2 when N is 1
+  task automatic test_sum_clear_bounds();
+    received_burst(8, 8, 16'd2000);
+    expect_clear(1'b1, "eight symbols at K_det 8");
+    received_burst(9, 8, 16'd12000);
+    expect_clear(1'b0, "nine symbols at K_det 8");
+    received_burst(2, 2, 16'd22000);
+    expect_clear(1'b1, "two symbols at K_det 2");
+    received_burst(1, 2, 16'd32000);
+    expect_clear(1'b1, "one symbol at K_det 2");
+    received_burst(1, 1, 16'd42000);
+    expect_clear(1'b0, "one symbol at K_det 1");
+    received_burst(2, 1, 16'd52000);
+    expect_clear(1'b0, "two symbols at K_det 1");
+    write_expect(A_CTRL, 32'h0, 1'b0);
+    accepted(A_DET_REPS, 32'd8);
+    accepted(A_BURST_SYMS, 32'd1008);
+  endtask
+
   task automatic test_overflow_count();
     repeat (3) begin
       @(negedge clk);
@@ -667,6 +740,8 @@ module fk_dm_ctrl_tb;
     cycles = 0;
     restarts = 0;
     starts = 0;
+    clears = 0;
+    clears_expected = 0;
     rst_n = 1'b1;
     #1;
     reset_block();
@@ -685,6 +760,9 @@ module fk_dm_ctrl_tb;
     // reset in the middle of a burst restores every register
     reset_block();
     test_reset_values();
+    test_sum_clear_bounds();
+    check(clears == clears_expected, $sformatf(
+          "%0d sum clears in all, expected %0d", clears, clears_expected));
 
     $display("fk_dm_ctrl_tb: %0d checks, %0d errors, %0d cycles", checks, errors, cycles);
     if (errors != 0) $fatal(1, "fk_dm_ctrl_tb: FAILED");
