@@ -8,6 +8,7 @@ module fk_dm_detect
     input  logic          [THRESH_W-1:0] ctrl_detect_thresh,
     input  logic                         ctrl_detect_search,
     input  sample_index_t                ctrl_detect_resume_index,
+    input  logic                         ctrl_detect_sum_clear,
     input  dm_sample_t                   front_all_sample_s5,
     output det_corr_iq_t                 detect_corr_s8,
     output logic          [ENERGY_W-1:0] detect_energy_s9,
@@ -153,6 +154,12 @@ module fk_dm_detect
   conj_products_t leaving_s10;
   diff_iq_t diff_s11;
   diff_iq_t leaving_s11;
+  seen_t since_clear_q;
+  seen_t since_clear_next;
+  logic drop_old_q;
+  logic drop_leaving_q;
+  sum_iq_t sum_kept_s11;
+  diff_iq_t leaving_kept_s11;
   sum_iq_t sum_s12;
   sum_iq_t sum_s13;
   sum_iq_t sum_s14;
@@ -438,11 +445,42 @@ module fk_dm_detect
     end
   end
 
+  // samples past cycle 11 since the sum was cleared, saturating
+  always_comb begin
+    if (restart) begin
+      since_clear_next = SEEN_MAX;
+    end else if (ctrl_detect_sum_clear) begin
+      since_clear_next = '0;
+    end else if (valid_s11 && (since_clear_q != SEEN_MAX)) begin
+      since_clear_next = since_clear_q + seen_t'(1);
+    end else begin
+      since_clear_next = since_clear_q;
+    end
+  end
+
+  // The flags are registered from the next count, so that the adder of cycle 11 waits on no
+  // compare. A restart saturates the count above 128 K_det, so the old K_det does no harm there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_clear_q <= SEEN_MAX;
+      drop_old_q <= 1'b0;
+      drop_leaving_q <= 1'b0;
+    end else begin
+      since_clear_q <= since_clear_next;
+      drop_old_q <= since_clear_next < seen_t'(PHASES);
+      drop_leaving_q <= since_clear_next < seen_t'(PHASES * 32'(det_reps_q));
+    end
+  end
+
+  // terms of samples up to the burst's end read as zero
+  assign sum_kept_s11 = drop_old_q ? '0 : sum_old_s11;
+  assign leaving_kept_s11 = drop_leaving_q ? '0 : leaving_s11;
+
   // repetition sum
   always_ff @(posedge clk) begin
     if (valid_s11) begin
-      sum_s12.i <= sum_old_s11.i + SUM_W'(diff_s11.i) - SUM_W'(leaving_s11.i);
-      sum_s12.q <= sum_old_s11.q + SUM_W'(diff_s11.q) - SUM_W'(leaving_s11.q);
+      sum_s12.i <= sum_kept_s11.i + SUM_W'(diff_s11.i) - SUM_W'(leaving_kept_s11.i);
+      sum_s12.q <= sum_kept_s11.q + SUM_W'(diff_s11.q) - SUM_W'(leaving_kept_s11.q);
       cq_s12 <= cq_s11;
       ring_cq_s12 <= ring_cq_s11;
       reference_d[12] <= reference_d[11];

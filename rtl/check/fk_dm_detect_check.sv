@@ -5,8 +5,10 @@ module fk_dm_detect_check
     input logic                            rst_n,
     input logic                            ctrl_all_restart,
     input logic                            ctrl_detect_search,
+    input logic                            ctrl_detect_sum_clear,
     input logic                            valid_s7,
     input logic                            valid_s9,
+    input logic                            valid_s11,
     input logic                            valid_s14,
     input logic                            threshold_s14,
     input sample_index_t                   index_s7,
@@ -55,6 +57,10 @@ module fk_dm_detect_check
       valid_s14 && threshold_s14 && ctrl_detect_search
   ));
 
+  // the sample that ended the burst is in cycle 11
+  a_clear_on_sample :
+  assert property (disable iff (!rst_n) ctrl_detect_sum_clear |-> valid_s11);
+
   a_det_reps_range :
   assert property (disable iff (!rst_n) det_reps_q != '0);
 
@@ -70,8 +76,10 @@ bind fk_dm_detect fk_dm_detect_check u_dm_detect_check (
     .rst_n                (rst_n),
     .ctrl_all_restart     (ctrl_all_restart),
     .ctrl_detect_search   (ctrl_detect_search),
+    .ctrl_detect_sum_clear(ctrl_detect_sum_clear),
     .valid_s7             (valid_s7),
     .valid_s9             (valid_s9),
+    .valid_s11            (valid_s11),
     .valid_s14            (valid_s14),
     .threshold_s14        (threshold_s14),
     .index_s7             (index_s7),

@@ -18,6 +18,7 @@ enum {
   DETECT_END_SAMPLE,
   DETECT_REFERENCE,
   DETECT_SEARCH_FROM,
+  DETECT_SUM_CLEAR,
   DETECT_FIELDS
 };
 
@@ -78,6 +79,7 @@ int dm_detect_model_sample(int in_i, int in_q, int64_t *values) {
   values[DETECT_END_SAMPLE] = model->burst.end_sample;
   values[DETECT_REFERENCE] = det->reference;
   values[DETECT_SEARCH_FROM] = model->burst.search_from;
+  values[DETECT_SUM_CLEAR] = model->burst.sum_clear;
   return flags;
 }
 

@@ -5,7 +5,9 @@ module fk_dm_detect_tb;
   localparam int ERROR_PRINTS = 20;
   localparam int WATCHDOG_CYCLES = 4_000_000;
   localparam int BURST_SYMS = 6;
-  localparam int FIELDS = 16;
+  localparam int PRE_REPS = 32;
+  localparam int END_TO_S11 = 6;
+  localparam int FIELDS = 17;
   localparam int F_SAMPLE = 0;
   localparam int F_C_RE = 3;
   localparam int F_C_IM = 4;
@@ -20,6 +22,7 @@ module fk_dm_detect_tb;
   localparam int F_END_SAMPLE = 13;
   localparam int F_REFERENCE = 14;
   localparam int F_SEARCH_FROM = 15;
+  localparam int F_SUM_CLEAR = 16;
   localparam int FLAG_FILTERED = 1;
   localparam int FLAG_CROSS = 2;
   localparam int FLAG_PEAK = 4;
@@ -58,6 +61,7 @@ module fk_dm_detect_tb;
   logic [THRESH_W-1:0] thresh;
   logic ctrl_detect_search;
   sample_index_t ctrl_detect_resume_index;
+  logic ctrl_detect_sum_clear;
   logic s_axis_tvalid;
   logic s_axis_tready;
   logic [IN_W-1:0] s_axis_tdata;
@@ -100,6 +104,7 @@ module fk_dm_detect_tb;
       .ctrl_detect_thresh      (thresh),
       .ctrl_detect_search      (ctrl_detect_search),
       .ctrl_detect_resume_index(ctrl_detect_resume_index),
+      .ctrl_detect_sum_clear   (ctrl_detect_sum_clear),
       .front_all_sample_s5     (front_all_sample_s5),
       .detect_corr_s8          (detect_corr_s8),
       .detect_energy_s9        (detect_energy_s9),
@@ -121,9 +126,17 @@ module fk_dm_detect_tb;
   int gap_percent;
   int cycles;
   bit armed;
-  bit resume_pending;
-  sample_index_t resume_at;
-  sample_index_t resume_index;
+  int payload_symbols;
+  bit end_pending;
+  int end_wait;
+  sample_index_t end_at;
+  bit end_clear;
+  int clears;
+  bit clear_seen;
+  sample_index_t clear_end;
+  int cleared_sums;
+  int cleared_crossings;
+  int cleared_peaks;
   record_t records[sample_index_t];
   longint crosses_expected[$];
   peak_expect_t peaks_expected[$];
@@ -152,6 +165,13 @@ module fk_dm_detect_tb;
       return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // within 128 K_det samples after the end at which the sum was last cleared
+  function automatic bit after_clear(sample_index_t index);
+    int since;
+    since = int'($signed(index - clear_end));
+    return clear_seen && since > 0 && since <= PHASES * int'(det_reps);
   endfunction
 
   // monitor, reference and control stand-in
@@ -219,6 +239,7 @@ module fk_dm_detect_tb;
       end
       if (u_dut.valid_s12) begin
         index = u_dut.index_s12;
+        if (after_clear(index)) cleared_sums++;
         if (have(
                 index, "S"
             ) && ((longint'(detect_sum_s12.i) != records[index][F_S_RE]) ||
@@ -252,6 +273,7 @@ module fk_dm_detect_tb;
 
       if (detect_ctrl_cross_s15.valid) begin
         crossings++;
+        if (after_clear(detect_ctrl_cross_s15.index)) cleared_crossings++;
         ctrl_detect_search <= 1'b0;
         if (crosses_expected.size() == 0) begin
           mismatch($sformatf("crossing at %0d, none in the model", detect_ctrl_cross_s15.index));
@@ -267,6 +289,7 @@ module fk_dm_detect_tb;
       if (detect_all_peak_s15.valid) begin
         peak_expect_t want;
         peaks++;
+        if (after_clear(detect_all_peak_s15.peak_index)) cleared_peaks++;
         if (peaks_expected.size() == 0) begin
           mismatch($sformatf("peak at %0d, none in the model", detect_all_peak_s15.peak_index));
         end else begin
@@ -296,22 +319,45 @@ module fk_dm_detect_tb;
         end
       end
 
-      // the burst ends at the model's last strobe, from then on crossings count again
-      if (resume_pending && front_all_sample_s5.valid && (front_all_sample_s5.index == resume_at)) begin
-        resume_pending = 1'b0;
-        ctrl_detect_search <= 1'b1;
-        ctrl_detect_resume_index <= resume_index;
+      // The control's outputs of a burst end are driven in the cycle in which the end sample is
+      // in cycle 11, counted from the cycle it was offered at cycle 5.
+      if (ctrl_detect_sum_clear) begin
+        ctrl_detect_sum_clear <= 1'b0;
+        if (!u_dut.valid_s11 || (u_dut.index_s11 != end_at)) begin
+          mismatch($sformatf("sum cleared with sample %0d (valid %0b) in cycle 11, end at %0d",
+                             u_dut.index_s11, u_dut.valid_s11, end_at));
+        end
+      end
+      if (end_wait > 0) begin
+        end_wait--;
+        if (end_wait == 0) begin
+          ctrl_detect_search <= 1'b1;
+          ctrl_detect_resume_index <= end_at;
+          ctrl_detect_sum_clear <= end_clear;
+          if (end_clear) begin
+            clears++;
+            clear_seen = 1'b1;
+            clear_end  = end_at;
+          end
+        end
+      end
+      if (end_pending && front_all_sample_s5.valid && (front_all_sample_s5.index == end_at)) begin
+        end_pending = 1'b0;
+        end_wait = END_TO_S11 - 1;
       end
 
       if (ctrl_all_restart) begin
-        dm_detect_model_restart(int'(det_reps), int'(thresh), BURST_SYMS);
+        dm_detect_model_restart(int'(det_reps), int'(thresh), payload_symbols);
         records.delete();
         crosses_expected.delete();
         peaks_expected.delete();
-        resume_pending = 1'b0;
+        end_pending = 1'b0;
+        end_wait = 0;
+        clear_seen = 1'b0;
         armed = 1'b1;
         ctrl_detect_search <= 1'b1;
         ctrl_detect_resume_index <= '1;
+        ctrl_detect_sum_clear <= 1'b0;
       end else if (s_axis_tvalid && s_axis_tready) begin
         accepted++;
         flags = dm_detect_model_sample(
@@ -340,9 +386,14 @@ module fk_dm_detect_tb;
                        "model burst end %0d at sample %0d", values[F_END_SAMPLE], values[F_SAMPLE]
                        ));
             end
-            resume_pending = 1'b1;
-            resume_at = sample_index_t'(values[F_END_SAMPLE]);
-            resume_index = sample_index_t'(values[F_SEARCH_FROM] - 1);
+            if (values[F_SEARCH_FROM] != values[F_END_SAMPLE] + 1) begin
+              mismatch($sformatf("model search from %0d after the end at %0d",
+                                 values[F_SEARCH_FROM], values[F_END_SAMPLE]));
+            end
+            if (end_pending || (end_wait > 0)) mismatch("burst end before the last one was driven");
+            end_pending = 1'b1;
+            end_at = sample_index_t'(values[F_END_SAMPLE]);
+            end_clear = values[F_SUM_CLEAR] != 0;
           end
         end
       end
@@ -370,9 +421,11 @@ module fk_dm_detect_tb;
     s_axis_tvalid = 1'b0;
   endtask
 
-  task automatic restart(logic [REPS_W-1:0] reps, logic [THRESH_W-1:0] level);
+  task automatic restart(logic [REPS_W-1:0] reps, logic [THRESH_W-1:0] level,
+                         int burst_symbols = BURST_SYMS);
     det_reps = reps;
     thresh = level;
+    payload_symbols = burst_symbols;
     ctrl_all_restart = 1'b1;
     @(negedge clk);
     ctrl_all_restart = 1'b0;
@@ -389,11 +442,31 @@ module fk_dm_detect_tb;
     logic signed [SAMPLE_W-1:0] in_i;
     logic signed [SAMPLE_W-1:0] in_q;
     wave_generate(wave_seed, ecn0_db, freq, phase, ppm, start, level, noise_only, reps,
-                  BURST_SYMS, count);
+                  payload_symbols, count);
     for (int k = 0; k < count; k++) begin
       wave_read(k, in_i, in_q);
       offer(SAMPLE_W'(in_i), SAMPLE_W'(in_q));
     end
+  endtask
+
+  function automatic real uniform(real low, real high);
+    return low + (high - low) * real'($urandom % 100_001) / 100_000.0;
+  endfunction
+
+  // bursts back to back, each preamble's first chip one chip after the last chip before it
+  task automatic abutting_bursts(longint wave_seed, int bursts, real level);
+    real start;
+    real ppm;
+    real next;
+    start = 400.5;
+    for (int b = 0; b < bursts; b++) begin
+      ppm  = uniform(-100.0, 100.0);
+      next = start + real'((PRE_REPS + 2 + payload_symbols) * CHIPS) * 2.0 / (1.0 + ppm * 1e-6);
+      wave_samples(wave_seed + longint'(b), 10.0, uniform(-0.004, 0.004), uniform(-3.1, 3.1), ppm,
+                   start, level, 0, PRE_REPS, int'($floor(next)));
+      start = next - $floor(next);
+    end
+    wave_samples(wave_seed + longint'(bursts), 0.0, 0.0, 0.0, 0.0, 0.0, level, 1, 0, 1500);
   endtask
 
   // a burst of R = 32 takes about 4,350 filtered samples before its payload
@@ -408,6 +481,8 @@ module fk_dm_detect_tb;
     ctrl_all_restart = 1'b0;
     ctrl_detect_search = 1'b0;
     ctrl_detect_resume_index = '0;
+    ctrl_detect_sum_clear = 1'b0;
+    payload_symbols = BURST_SYMS;
     det_reps = REPS_W'(DET_REPS_DEFAULT);
     thresh = THRESH_W'(THRESH_DEFAULT);
     s_axis_tvalid = 1'b0;
@@ -425,6 +500,18 @@ module fk_dm_detect_tb;
     gap_percent = 0;
     wave_samples(longint'(seed) + 23, -6.0, 0.004, 0.4, 100.0, 1000.25, 0.125, 0, 32,
                  BURST_SAMPLES + 1000);
+
+    // Received bursts, each followed at once by the next preamble. At M <= K_det the sum is
+    // cleared at the burst's end, at M = K_det + 1 it is not.
+    restart(REPS_W'(6), THRESH_W'(THRESH_DEFAULT), 6);
+    gap_percent = 0;
+    abutting_bursts(longint'(seed) + 31, 3, 0.25);
+    restart(REPS_W'(4), THRESH_W'(THRESH_DEFAULT), 1);
+    gap_percent = 30;
+    abutting_bursts(longint'(seed) + 41, 3, 0.125);
+    restart(REPS_W'(5), THRESH_W'(THRESH_DEFAULT), 6);
+    gap_percent = 0;
+    abutting_bursts(longint'(seed) + 51, 2, 0.25);
 
     // noise alone at a lowered threshold forces false detections
     restart(REPS_W'(3), THRESH_W'(600));
@@ -459,9 +546,14 @@ module fk_dm_detect_tb;
     if (peaks_expected.size() != 0) mismatch("model peaks never seen");
     if (crossings < 4) mismatch($sformatf("only %0d crossings", crossings));
     if (held_tests == 0) mismatch("the held energy decided no threshold test");
+    if (clears == 0) mismatch("no burst end cleared the sum");
+    if (cleared_crossings == 0) mismatch("no crossing while a cleared sum filled again");
     $display(
         "fk_dm_detect_tb: seed %0d, %0d samples accepted, %0d samples compared, %0d above threshold, %0d held below it, %0d crossings, %0d peaks, %0d burst ends, %0d mismatches",
         seed, accepted, compared, thresholds, held_tests, crossings, peaks, ends, errors);
+    $display(
+        "fk_dm_detect_tb: %0d sum clears, then %0d sums, %0d crossings and %0d peaks compared within 128 K_det samples of the end",
+        clears, cleared_sums, cleared_crossings, cleared_peaks);
     if (errors != 0) begin
       $fatal(1, "fk_dm_detect_tb: FAIL");
     end
