@@ -1481,6 +1481,20 @@ length. Waveform parameters are drawn from the seed.
      - The same checks on four groups, N = 1, 2, 3 and 6, with (R, K_det, P,
        K_a) = (33, 15, 4, 4), the least R that the sum rule allows with
        K_det = 15.
+   * - ``enable_inside_abut``
+     - 120 trials with N = 1 to 4 in turn and a random CODE_SLOT, each
+       started with CTRL.ENABLE clear and the block in IDLE. A trial sends
+       600 zero samples, two bursts W and X of N symbols back to back as in
+       ``short_abut``, and 3,000 samples of noise after X, and sets
+       CTRL.ENABLE while W's preamble repetition 9 to 16 is received. W is
+       then detected too late for its own marker. Its last beat, through
+       T = T_in + 57 and one more repetition when N is 1, gives the
+       repetition of X's preamble in which the block left W. When that
+       repetition is below R - P - K_a - 4 (14 at the reset values), X must
+       be received whole with the checks of ``short_abut``. Trials that left
+       W later, or in which W gave no beat, are counted and printed. The
+       test ends with the block in IDLE and every beat taken sorted into W's
+       frame, X's frame or another one.
    * - ``freq_floor``
      - One noiseless burst of 63 symbols at level 1/4 with a carrier offset
        of -1/128 of the chip rate, no clock offset, phase 0 and its first

@@ -828,6 +828,10 @@
         watchdog_cycles = 300_000;
         test_short_abut(1'b1);
       end
+      "enable_inside_abut": begin
+        watchdog_cycles = 2_000_000;
+        test_enable_inside_abut();
+      end
       default: $fatal(1, "fk_demod_tb: no test %s", test_name);
     endcase
   end
@@ -2033,5 +2037,252 @@
     end
     $display("RESULT %s: %0d of %0d bursts received, %0d beats at no burst, %0d symbol errors, BURSTS %0d, received by burst:%s",
              test_name, received, abut_bursts.size(), strays, symbol_errors, design_bursts, outcome);
+    finish_test();
+  endtask
+
+  // ENABLE set inside the preamble of a burst that another burst follows at once
+
+  localparam int INSIDE_TRIALS = 120;
+  localparam int INSIDE_ENABLE_FIRST = 9;
+  localparam int INSIDE_ENABLE_LAST = 16;
+  localparam int INSIDE_LEAD = 600;
+  localparam int INSIDE_TAIL = 3000;
+
+  // beats first to last of the trial are X's frame: every symbol at its latency
+  function automatic bit inside_x_frame(int first, int last, abut_symbol_t x_symbols[$]);
+    longint expected;
+    if (last - first + 1 != x_symbols.size()) return 1'b0;
+    foreach (x_symbols[j]) begin
+      abut_beat_t beat;
+      beat = abut_taken[first+j];
+      if (!abut_accepts.exists(x_symbols[j].k_last)) return 1'b0;
+      expected = abut_accepts[x_symbols[j].k_last] + longint'(LATENCY);
+      if (beat.cycle <= expected - 64 || beat.cycle >= expected + 64) return 1'b0;
+      if (beat.value != x_symbols[j].value || beat.last != x_symbols[j].last ||
+          beat.slot != x_symbols[j].slot) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int inside_sample_of(abut_beat_t beat);
+    longint accepted;
+    accepted = beat.cycle - longint'(LATENCY);
+    return abut_sample_at.exists(accepted) ? abut_sample_at[accepted] : -1;
+  endfunction
+
+  // Each trial clears ENABLE, sends zeros, bursts W and X of N symbols back to back and noise,
+  // and sets ENABLE while W's preamble repetition 9 to 16 is received. W is then detected too
+  // late for its own marker, and its payload is taken in X's preamble. W's last beat gives the
+  // repetition of X's preamble in which the block left W, one repetition after that beat when
+  // N is 1. X must be received whole when the block left W before repetition R - P - K_a - 4
+  // (14 at the reset values). The sum cleared there has refilled with enough of X's products
+  // to cross within three repetitions, so X is crossed by repetition R - P - K_a - 2, the
+  // latest whose marker still comes after ESTIMATE under the sum rule for R. The held energy
+  // of a stronger W delays a crossing only to about K_det + 5 repetitions into X's preamble.
+  // Trials that left W later, or in which W gave no beat, are only counted.
+  task automatic test_enable_inside_abut();
+    int reps;
+    int bound;
+    int symbols;
+    int slot;
+    int base;
+    int count;
+    int enable_at;
+    int leave;
+    int leave_rep;
+    int frame_first;
+    int w_last;
+    int x_first;
+    int others;
+    int checked;
+    int checked_lost;
+    int later;
+    int later_received;
+    int silent;
+    int silent_received;
+    int taken_total;
+    int by_rep[int];
+    int received_by_rep[int];
+    real ppm;
+    real start;
+    real next;
+    real enable_rep;
+    real chip[2];
+    real first[2];
+    string w_outcome;
+    string x_outcome;
+    string other_frames;
+    string histogram;
+    logic [APB_DATA_W-1:0] state;
+    abut_symbol_t x_symbols[$];
+
+    reps = int'(regs[4]);
+    bound = reps - int'(regs[6]) - int'(regs[7]) - 4;
+    checked = 0;
+    checked_lost = 0;
+    later = 0;
+    later_received = 0;
+    silent = 0;
+    silent_received = 0;
+    taken_total = 0;
+
+    fork
+      forever begin
+        @(posedge clk);
+        if (s_axis_tvalid && s_axis_tready && drive_index >= 0) begin
+          abut_accepts[drive_index] = cycle;
+          abut_sample_at[cycle] = drive_index;
+        end
+        if (m_axis_tvalid && m_axis_tready) begin
+          abut_beat_t beat;
+          beat.cycle = cycle;
+          beat.value = largest_metric(m_axis_tdata);
+          beat.last = m_axis_tlast;
+          beat.slot = m_axis_tuser[0];
+          abut_taken.push_back(beat);
+        end
+      end
+    join_none
+
+    for (int trial = 0; trial < INSIDE_TRIALS; trial++) begin
+      symbols = 1 + trial % 4;
+      slot = int'($urandom % 2);
+      configure(symbols, slot);
+      dmt_wave_clear();
+      wave_next = 0;
+      abut_accepts.delete();
+      abut_sample_at.delete();
+      abut_taken.delete();
+      abut_bursts.delete();
+      x_symbols.delete();
+
+      // W, then X from one chip period and a fraction of a sample after W's last chip
+      add_noise(0.0, INSIDE_LEAD);
+      start = dmt_uniform(0.0, 1.0);
+      for (int b = 0; b < 2; b++) begin
+        abut_burst_t burst;
+        base = dmt_wave_length();
+        ppm = dmt_uniform(-100.0, 100.0);
+        chip[b] = 2.0 / (1.0 + ppm * 1e-6);
+        first[b] = real'(base) + start;
+        next = first[b] + real'((reps + 2 + symbols) * CHIPS) * chip[b] + dmt_uniform(0.0, 1.0);
+        count = int'($floor(next)) - base + (b == 1 ? INSIDE_TAIL : 0);
+        if (dmt_wave_burst(int'($urandom), 10.0, dmt_uniform(-0.004, 0.004),
+                           dmt_uniform(0.0, TWO_PI), ppm, start,
+                           (1.0 / 16.0) * (4.0 ** dmt_uniform(0.0, 1.0)), reps, symbols,
+                           count) == 0) begin
+          fail("the waveform does not fit the generator's buffer");
+        end
+        burst.group = trial;
+        burst.index = b;
+        burst.symbols = symbols;
+        burst.first_chip = first[b];
+        burst.chip_period = chip[b];
+        abut_bursts.push_back(burst);
+        start = next - $floor(next);
+      end
+      for (int j = 0; j < symbols; j++) begin
+        abut_symbol_t symbol;
+        symbol.burst = 1;
+        symbol.symbol = j;
+        symbol.value = dmt_sent_symbol(j);
+        symbol.last = j == symbols - 1;
+        symbol.slot = slot[0];
+        symbol.k_last = int'($floor(first[1] + real'((reps + 2 + j) * CHIPS + CHIPS - 1) *
+                                    chip[1])) + ABUT_LOOK_AHEAD;
+        x_symbols.push_back(symbol);
+      end
+
+      enable_rep = real'(INSIDE_ENABLE_FIRST) +
+          dmt_uniform(0.0, real'(INSIDE_ENABLE_LAST - INSIDE_ENABLE_FIRST + 1));
+      enable_at = int'($floor(first[0] + enable_rep * real'(CHIPS) * chip[0]));
+      fork
+        feed_rest();
+        write_at_sample(enable_at, ADDR_CTRL, 32'h1);
+      join
+
+      // the restart of the next trial, with every beat of this one out
+      apb_write(ADDR_CTRL, 32'h0);
+      apb_read(ADDR_STATUS, state);
+      for (int tries = 0; tries < 8 && state != APB_DATA_W'(STATE_IDLE); tries++) begin
+        add_noise(ABUT_NOISE, 500);
+        feed_rest();
+        apb_read(ADDR_STATUS, state);
+      end
+      if (state != APB_DATA_W'(STATE_IDLE)) fail($sformatf("trial %0d: no return to IDLE", trial));
+      settle();
+      drain(2 * LATENCY);
+
+      // frames in order: W's is the first one before X's that is not X's
+      x_first = -1;
+      w_last = -1;
+      others = 0;
+      other_frames = "";
+      frame_first = 0;
+      foreach (abut_taken[t]) begin
+        if (!abut_taken[t].last && t != abut_taken.size() - 1) continue;
+        if (x_first < 0 && inside_x_frame(frame_first, t, x_symbols)) begin
+          x_first = frame_first;
+        end else if (x_first < 0 && w_last < 0) begin
+          w_last = t;
+        end else begin
+          others += t - frame_first + 1;
+          other_frames = {other_frames, $sformatf(", a frame of %0d ending at %s",
+                                                  t - frame_first + 1,
+                                                  abut_place(inside_sample_of(abut_taken[t]),
+                                                             reps))};
+        end
+        frame_first = t + 1;
+      end
+      taken_total += abut_taken.size();
+
+      x_outcome = x_first >= 0 ? "received" : "lost";
+      leave_rep = 0;
+      if (w_last < 0) begin
+        silent++;
+        if (x_first >= 0) silent_received++;
+        w_outcome = "W gave no beat";
+      end else begin
+        leave = inside_sample_of(abut_taken[w_last]);
+        if (leave < 0) fail($sformatf("trial %0d: no sample accepted at the latency of W's last beat",
+                                      trial));
+        if (symbols == 1) leave += int'(PHASES);
+        leave_rep = int'($floor((real'(leave - ABUT_LOOK_AHEAD) - first[1]) /
+                                (real'(CHIPS) * chip[1])));
+        w_outcome = $sformatf("W left in X's preamble repetition %0d", leave_rep);
+        if (leave_rep < bound) begin
+          checked++;
+          if (!by_rep.exists(leave_rep)) begin
+            by_rep[leave_rep] = 0;
+            received_by_rep[leave_rep] = 0;
+          end
+          by_rep[leave_rep]++;
+          if (x_first >= 0) begin
+            received_by_rep[leave_rep]++;
+          end else begin
+            checked_lost++;
+            fail($sformatf("trial %0d, N=%0d, ENABLE in W's preamble repetition %.1f: %s, X lost%s",
+                           trial, symbols, enable_rep, w_outcome, other_frames));
+          end
+        end else begin
+          later++;
+          if (x_first >= 0) later_received++;
+        end
+      end
+      $display("trial %0d: N=%0d, ENABLE in W's preamble repetition %.1f, %s, X %s, %0d other beats%s",
+               trial, symbols, enable_rep, w_outcome, x_outcome, others, other_frames);
+    end
+
+    histogram = "";
+    foreach (by_rep[r]) histogram = {histogram, $sformatf(" %0d:%0d/%0d", r, received_by_rep[r], by_rep[r])};
+    if (taken_total != beats_out) begin
+      fail($sformatf("%0d beats sorted into frames, %0d taken", taken_total, beats_out));
+    end
+    apb_read_expect(ADDR_STATUS, APB_DATA_W'(STATE_IDLE), 1'b0, "STATUS at the end");
+    $display("RESULT %s: W left before X's preamble repetition %0d in %0d of %0d trials, X lost in %0d; left later in %0d (X received in %0d); W gave no beat in %0d (X received in %0d); received/trials by repetition:%s",
+             test_name, bound, checked, INSIDE_TRIALS, checked_lost, later, later_received,
+             silent, silent_received, histogram);
     finish_test();
   endtask
