@@ -911,19 +911,31 @@ Limits
 * The detector's frequency estimate at the operating point has a spread of
   about 0.18 rad a repetition. The acquisition loop removes it during PULL-IN
   and ESTIMATE, and its residual lowers A / sigma at the signal test.
-* A burst that follows at once a received burst of N <= K_det symbols is
-  first detected about K_det + 2 - N repetitions into its preamble, or
-  K_det + 1 after a burst of one symbol, rather than about 2, because of the
-  hold after a burst. It has that many fewer repetitions to spare for a late
-  crossing.
-* The hold follows every payload end, and the block cannot tell one at the
-  wrong place from the right one. When a short burst is taken late, its
-  payload ends inside the next burst's preamble and the hold can delay that
-  burst past its marker.
-* The end of a false detection has no hold. When a burst is detected late and
-  fails the signal test near its end, its marker is still in the sums and a
-  preamble that follows at once can cross early, with theta pulled toward
-  the old offset.
+* A burst that follows at once a short burst (M <= K_det) is crossed once
+  its own products refill the cleared sum, while H still holds the energy of
+  the ended burst. At the operating point, after a burst more than 6 dB
+  weaker, it can cross on one or two products, and theta from so few is
+  poor. In a model probe outside the make targets, with bursts of 1 to 6
+  symbols back to back at levels from 1/16 to 1/4 of full scale (seeds 12
+  and 13, 252,000 following bursts), 271 following bursts were lost against
+  240 with the earlier hold of the search, and 38 against 16 of the 31,728
+  that followed a burst more than 6 dB weaker. Bursts of 9 symbols, which
+  neither rule touches, lost 37 of 28,000 (seed 14). At 10 dB the same probe
+  received every burst.
+* The block cannot tell a payload end at a wrong place from the right one.
+  When a short burst is detected too late for its own marker, its payload
+  is taken in the next burst's preamble and ends there, and the clear drops
+  the products of that preamble gathered so far. That burst is then crossed
+  once they refill, one repetition later at 10 dB, and it is lost when the
+  end comes after its preamble repetition 16 at the reset values. In a model
+  probe outside the make targets (ENABLE set inside the first burst's
+  preamble repetition 9 to 16, bursts of 1 to 4 symbols, 10 dB, seeds 21
+  and 22, 16,000 trials) every second burst was received whose first ended
+  in its preamble by repetition 16.
+* The end of a false detection does not clear the sum. When a burst is
+  detected late and fails the signal test near its end, its marker is still
+  in the sums, and a preamble that follows at once can cross early with
+  theta pulled toward the old offset.
 * A burst that begins shortly after the end of a stronger one is detected
   later, because H holds the stronger burst's energy. In ``strong_step`` the
   second burst, 12 dB weaker and 300 samples after the first, was detected 5 or
