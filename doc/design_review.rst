@@ -888,10 +888,12 @@ found, with the last row from the synthesis runs on the changed RTL.
        The next preamble crossed about one repetition in, with theta pulled
        toward the old offset, and its marker was taken at a wrong
        repetition. After a received burst whose marker is still in the sums
-       a crossing now counts only once it has left, 128 (K_det + 1 - M)
-       samples after the burst's last chip, with M = N, or 2 when N is 1
-       (algorithm chapter, Burst sequence). A burst with M > K_det has no
-       hold. The model and the control unit's resume index carry the rule.
+       (M <= K_det, with M = N, or 2 when N is 1) the detector's sum is
+       cleared at the burst's end, so that it holds only products of later
+       samples (algorithm chapter, Burst sequence, and row 60, which
+       replaced an earlier hold of the search). A burst with M > K_det
+       clears nothing. The model, the control unit's pulse and the
+       detector's repetition sum carry the rule.
      - ``make test-demod-sweep``, all 28 tests on seeds 1 to 20, with
        ``short_bursts_mixed`` and ``short_bursts_close`` no longer listed,
        and the new tests ``short_abut`` (eight bursts of each length from 1
@@ -902,8 +904,9 @@ found, with the last row from the synthesis runs on the changed RTL.
        ``make test-demod-top`` with the two new tests failed on seeds 1 to
        5: ``short_abut`` lost 3 to 9 of 48 bursts with 10 to 31 beats at no
        burst, ``short_abut_reps`` 1 to 3 of 32 with 22 to 40. The control
-       unit's testbench checks the resume index after bursts of three
-       symbols at K_det 8 and of one symbol at K_det 15.
+       unit's testbench checks the clear after bursts of one to eight
+       symbols at K_det 2, 8 and 15, and the detector's testbench compares
+       cleared sums with the model.
    * - 54
      - Review of the timing change of row 52. The old and new recovery
        agree on every two-valued input (a combinational miter proved equal
@@ -1002,7 +1005,8 @@ found, with the last row from the synthesis runs on the changed RTL.
        the entry from the testbench after reset and failed on seeds 1 to 3
        (gf32) and 1 and 2 (gf64) before the mend.
    * - 59
-     - Review of the hold after a burst of row 53. Its first form held the
+     - Review of the hold of the search after a burst, the first fix of row
+       53, which row 60 replaced by the clear of the sum. Its first form held the
        search for 128 (K_det + 1) samples after every received burst. A
        review found it correct and the model equal to the RTL to the
        sample, across the wrap of the sample numbers and with input gaps,
@@ -1016,20 +1020,47 @@ found, with the last row from the synthesis runs on the changed RTL.
        tests it was run on), and that a payload ended at a wrong place
        also holds the search.
      - Minor
-     - The hold now lasts only while the marker is in the sums, 128 (K_det
+     - The hold was cut to the marker's stay in the sums, 128 (K_det
        + 1 - M) samples with M = N, or 2 when N is 1, and none when
-       M > K_det, so bursts after long ones are detected as before. A
+       M > K_det, so bursts after long ones were detected as before. A
        second review of that form found it correct, with no product in S
        taking a marker repetition when the hold ends and the model equal to
        the RTL at K_det 1, 8 and 15 for N up to K_det + 3. It found the
        chapter's detection figures one off again, which were mended, and
-       that the hold is a few samples longer than the marker needs, which
-       costs one repetition. The hold after a wrong payload end, the
-       missing hold after a false detection that ends with a marker in the
-       sums and the extra samples are listed limits.
+       that the hold was a few samples longer than the marker needs, which
+       cost one repetition. The hold after a wrong payload end was the
+       fault of row 60.
      - ``make test-demod-sweep``: ``late_detect`` first detections 6 or 7
-       repetitions in at 0 and 100 samples, as before the hold, and
-       ``short_abut_reps`` at K_det 15. The control unit's testbench
-       (``make test-demod``) checks the resume index at K_det 8 and 15. The
-       reviews' model probes and testbench copies were run outside the make
-       targets and are not part of the project.
+       repetitions in at 0 and 100 samples, and ``short_abut_reps`` at
+       K_det 15. The reviews' model probes and testbench copies were run
+       outside the make targets and are not part of the project.
+   * - 60
+     - The block enabled while a short burst's preamble is under way, with a
+       second burst directly after it. The first burst is detected too late
+       for its own marker, its marker test fires on the second burst's
+       preamble, and its payload ends 8 to 14 repetitions into that
+       preamble. The hold of the search after a burst of row 53 then
+       counted no crossing for 128 (K_det + 1 - M) samples, the second
+       burst was first crossed 17 to 20 repetitions into its preamble, and
+       it was lost with N beats of other symbols.
+     - Serious
+     - The hold is gone. After a received burst with M <= K_det the
+       detector's sum is cleared at the burst's end, so that it holds only
+       products of later samples, and crossings count from the next sample
+       (algorithm chapter, Burst sequence). A preamble under way is crossed
+       once its own products refill the sum. The control raises a one-cycle
+       pulse at the end, and the detector reads the sum one repetition back
+       and the leaving product as zero for 128 and 128 K_det samples after
+       it.
+     - ``make test-demod-sweep``, test ``enable_inside_abut`` (120 trials
+       a seed, N = 1 to 4, ENABLE set inside the first burst's preamble
+       repetition 9 to 16; the second burst must be received whenever the
+       block left the first before repetition R - P - K_a - 4). With the
+       hold it failed on seeds 1 to 20, losing 205 of the 1,533 second
+       bursts that it checks. ``short_abut`` and ``short_abut_reps`` pass
+       as before. The control unit's testbench checks the pulse's cycle
+       and its absence after false detections, timeouts and bursts with
+       M = K_det + 1, and the detector's testbench compares cleared sums,
+       crossings and peaks with the model. The sixteen follow-on runs of
+       the algorithm chapter (``make dmfer ... --follow``, acquisition
+       mode) gave the same output as before the change.
