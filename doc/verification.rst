@@ -1565,6 +1565,28 @@ Results
        symbols was first detected 6 or 7 repetitions into its preamble at 0
        and 100 samples and 2 or 3 from 1,200 samples on, as without the
        hold, and ``strong_step`` 5 or 6.
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 29 tests each), with the
+       clear of the sum after a burst
+     - 580 of 580 passed, no listed known issue. The runs compared 395,877
+       repetitions and symbols, 10,152 detections (1,832 of them false)
+       and 148,475 beats, 147,715 of them at exactly T_in + 57 with the
+       buffer empty and 80 later behind pending beats, none early.
+       ``enable_inside_abut`` received the second burst in all 1,533 trials
+       that it checks. ``short_abut`` and ``short_abut_reps`` received
+       every burst whole on every seed, with no beat at no burst and no
+       symbol error. ``late_detect`` gave the first detections of the table
+       below, and after a false detection the burst at 100 samples was
+       first detected 17 or 18 repetitions in (its marker one repetition
+       late on 7 seeds) and at 400 samples 14 or 15, as before.
+   * - ``make test-demod-sweep DEMOD_TB_TESTS=enable_inside_abut`` (seeds
+       1 to 20), with the hold after a burst
+     - Failed on all 20 seeds. The second burst was lost in 2 to 17 of the
+       63 to 84 checked trials a seed, 205 of 1,533 in all, with the design
+       equal to the model on every record. On seed 5, trial 20 (N = 1,
+       ENABLE at the first burst's preamble repetition 14) the first burst's
+       payload ended 11 repetitions into the second's preamble, the hold
+       of 7 repetitions followed, and the second burst was first crossed 20
+       repetitions in and lost.
    * - ``make test-demod-top DEMOD_TB_TESTS="short_abut short_abut_reps"``
        (seeds 1 to 5), before the hold after a burst
      - Both failed on every seed, with the design equal to the model on
