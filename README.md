@@ -180,9 +180,9 @@ for short bursts, bursts after a stronger one, the marker test's bounds and
 the demodulator's saturations. The code slot tables now take each write
 one cycle after its access phase, from registers that reset cannot reach,
 so that a reset at any instant leaves every entry old or new. After a
-burst whose marker is still in the detector's sums, the demodulator now
-counts no crossing until the marker has left them, so that short bursts
-sent back to back are received. Each table says which figures were
+received burst whose marker is still in the detector's sums, the
+demodulator now clears the sums, so that short bursts sent back to back are
+received. Each table says which figures were
 measured again on this tree.
 
 ### Decoder
@@ -304,11 +304,12 @@ the mutant builds, and the gf64 build and its tests set the run's length.
 | Figure | Result | Target |
 | --- | --- | --- |
 | Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat, each inequality of the marker test decides alone at its bound | 41 passed, 0 failed, 1 listed known issue (the second operating-point burst, which the decoder loses at its offset of 1) | |
-| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 41,099 samples and 11 peaks (211 threshold tests decided by the held energy), timing 8,501 strobes, carrier 8,576 chips (256 at the corners of the range, clamped by the derotator), correlator 3,042 checks (42 markers found in 104 tests, 90 of them at a bound of one inequality), decision 72,114 checks, output 1,448 checks, back end together 1,666 checks, control 999 checks | |
-| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-top`, SEED = 7) | 28 of 28 passed | |
-| The same on seeds 1 to 20 (`make test-demod-sweep`) | 560 passed, 0 failed, no listed known issue; 272,864 symbols, 5,336 detections (735 false) and 139,198 beats compared | |
+| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 85,782 samples and 19 peaks (215 threshold tests decided by the held energy, 9 clears of the sum, with 6,569 sums, 4 crossings and 4 peaks within 128 K_det samples after them), timing 8,629 strobes, carrier 8,960 chips (256 at the corners of the range, clamped by the derotator), correlator 3,042 checks (42 markers found in 104 tests, 90 of them at a bound of one inequality), decision 72,123 checks, output 1,448 checks, back end together 1,680 checks, control 1,623 checks | |
+| Top-level tests, every symbol, detection and beat compared with the model (seed 7 of `make test-demod-sweep`, the arguments of `make test-demod-top`) | 29 of 29 passed | |
+| The same on seeds 1 to 20 (`make test-demod-sweep`) | 580 passed, 0 failed, no listed known issue; 395,877 symbols, 10,152 detections (1,832 false) and 148,475 beats compared | |
 | Short bursts back to back, each with its own carrier offset, clock offset and level, every beat checked against the symbols sent (`make test-demod-sweep`, tests `short_abut` and `short_abut_reps`, seeds 1 to 20) | every burst received whole, no beat at no burst, no symbol error: 48 bursts of 1 to 6 symbols a run at the reset values, and 32 of 1, 2, 3 and 6 symbols at PRE_REPS 33, DET_REPS 15, PULL_REPS 4, AMP_REPS 4 | |
-| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 138,438 such beats, none early (80 more were later, behind pending beats) | 57 cycles, the specification's |
+| ENABLE set inside a short burst's preamble with a second burst directly after it (`make test-demod-sweep`, test `enable_inside_abut`, 120 trials a seed, N = 1 to 4, seeds 1 to 20) | the second burst received whole in all 1,533 trials in which the block left the first before the second's preamble repetition 14, which the test requires; of the 119 that left it later 7 received; of the 748 in which the first burst gave no beat (its detection ended false) 532 received | |
+| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 147,715 such beats, none early (80 more were later, behind pending beats) | 57 cycles, the specification's |
 | Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,081 cycles | |
 | Chain on the model of release 1.1, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 49 to 52 at 1.5 dB, 41 to 44 at 1.6 dB, 45 to 48 at 1.7 dB) | FER 4.38e-2, 9.75e-3 and 3.25e-3; FER 1e-2 at 1.60 dB against 1.43 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`), a loss of 0.17 dB; 6, 3 and 3 bursts missed | loss of 1.0 dB or less at 20,000 bursts a point |
 | Chain on the model of this tree, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 73, 76, 79 and 82 at 1.4 dB, 71, 74, 77 and 80 at 1.5 dB, 72, 75, 78 and 81 at 1.6 dB) | FER 6.92e-2, 1.38e-2 and 3.55e-3; FER 1e-2 at 1.52 dB against 1.29 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`, offset 1), a loss of 0.23 dB; 11, 5 and 5 bursts missed, all at the signal test; marker at a wrong repetition in 6, 5 and 2 bursts | loss of 1.0 dB or less at 20,000 bursts a point |
@@ -322,23 +323,23 @@ the mutant builds, and the gf64 build and its tests set the run's length.
 
 | Figure (`make synth`, slow corner, 96 MHz) | fk_demod | Target |
 | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.40 ns (release 1.1: +1.23 ns) | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, with the 1 ns margin held back | -1.62 ns (timing interpolator, `window_s6` to `t1_part_s7`) | |
-| Critical path after repair | the argmax row select (`cycle_q` to `best_re_q`) | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.21 ns (release 1.1: +1.23 ns) | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, with the 1 ns margin held back | -1.46 ns (timing interpolator, `window_s6` to `t1_part_s7`) | |
+| Critical path after repair | the correlator's timing error sum (`term_negative_q` to `timing_sum_q`) | |
 | Cells (registers), area, macros | 159 k (19.0 k), 4.17 mm², 20 x 2P 256x32 | |
-| Run time on 8 threads, peak memory | 37 s, 0.76 GB | |
+| Run time on 8 threads, peak memory | 21 s, 0.75 GB | |
 
 | Figure (`make pnr`, 96 MHz) | fk_demod, whole | Target |
 | --- | --- | --- |
-| Cells (registers), SRAM macros | 178 k (19.0 k), 20 x 2P 256x32 | |
-| Cell area, of which macros; die | 4.31 mm², 1.93 mm²; 2.80 x 2.80 mm | |
+| Cells (registers), SRAM macros | 179 k (19.0 k), 20 x 2P 256x32 | |
+| Cell area, of which macros; die | 4.33 mm², 1.93 mm²; 2.80 x 2.80 mm | |
 | Unrouted nets, router violations | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.64 / +5.22 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.18 / +0.12 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +3.69 / +1.00, +7.65 / +0.42 ns | 0 or more |
-| Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 63,903 compare points, 20 macros at their pins | proved |
-| Flow run time, largest step's memory | 11 minutes on a loaded machine, 1.7 GB; the two equivalence steps 73 s and 10 s on 8 threads | |
-| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 81 s with a 2 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
+| Worst setup slack, slow / fast | +1.99 / +5.19 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.17 / +0.12 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +2.56 / +1.09, +7.16 / +0.44 ns | 0 or more |
+| Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 63,948 compare points, 20 macros at their pins | proved |
+| Flow run time, largest step's memory | 4 minutes on a loaded machine, 1.6 GB; the two equivalence steps 67 s and 6 s on 8 threads | |
+| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 76 s with a 1 s compile, 0.5 GB; 1,953 beats compared | one top-level test |
 | Control outputs known from the first clock edge to the first handshake (`make gls-dm`) | 4 edges in reset and 7 after release, all known | all known |
 
 Every figure of the demodulator above was measured on the RTL and model of
@@ -346,7 +347,11 @@ this tree, except the rows marked release 1.1 and the model's runs without
 `--follow` (the chain on the model, the missed bursts and marker errors
 after noise, and the false detections on noise), which were not run again.
 In those runs each burst follows a restart, and a burst of 1,008 symbols,
-or one stopped at its first beat, has no hold after it. The demodulator was
+or one stopped at its first beat, has no clear of the sums after it. The
+model's sixteen follow-on runs of the algorithm chapter were run again with
+`--acquire 1` and gave the same output as before the clear, because the
+stronger burst's 32 symbols leave the sum uncleared. The chain FER of seeds
+64 to 67 comes from the chain mode before the clear. The demodulator was
 laid out again for this tree with the demodulator's targets of `make pnr`,
 its two equivalence steps and `make gls-dm`. The decoder's layouts were not
 run again, because its RTL is unchanged.
@@ -523,40 +528,44 @@ Burst demodulator:
   those 20,000 bursts. The follow-on mode draws the measured burst's level
   from 0.0625 to 0.079 of full scale, so that the stronger one stays within
   1/4, and gives the stronger burst 32 payload symbols.
-- A burst that follows at once a received burst of N <= K_det symbols is
-  first detected about K_det + 2 - N repetitions into its preamble, or
-  K_det + 1 after a burst of one symbol, because crossings count again only
-  once the ended burst's marker has left the detector's sums. At PRE_REPS 33,
-  DET_REPS 15, PULL_REPS 4 and AMP_REPS 4 such a burst after one of one
-  symbol takes its first PULL_IN repetition at preamble repetition 18, by the
-  marker repetitions that test `short_abut_reps` reports, and every burst was
-  received. A burst detected later still for another reason has that many
-  fewer repetitions to spare. The hold is a few samples longer than the
-  marker needs, because the sample that ends a burst comes a few samples
-  after its last chip, and that delays the crossing by one repetition. A
-  model probe outside the make targets with the hold 4 samples shorter
-  crossed one repetition earlier and received every burst, but that form
-  has not been reviewed.
-- The hold after a burst follows every payload end, and the block cannot tell
-  one at a wrong place from the right one. When a short burst is detected
-  late, its payload ends inside the next burst's preamble and the hold can
-  delay that burst past its marker. In a probe outside the make targets with
-  an earlier form of the hold, which held for 128 (K_det + 1) samples after
-  every burst, such a following burst was received 19 and 13 of 40 times
-  against 35 and 31 without the hold. The form of this tree, which holds only
-  while the marker is in the sums, was not probed for this case. The end of
-  a false detection has no hold. In the same probe a burst detected late that
-  failed the signal test near its end left its marker in the sums, so that
-  the next burst crossed 2 or 3 repetitions in with its frequency estimate
-  off by more than 2,000 in 28 of 119 cases, though it was received every
-  time.
+- After a received burst of M <= K_det repetitions past its marker (M is
+  BURST_SYMS, or 2 when that is 1) the detector's sum is cleared, and a
+  burst that follows at once is crossed once its own products refill it,
+  while the held energy is still that of the ended burst. At the operating
+  point, after a burst more than 6 dB weaker, it can cross on one or two
+  products with a poor frequency estimate. In a model probe outside the make
+  targets, with bursts of 1 to 6 symbols back to back at levels from 1/16 to
+  1/4 of full scale, 271 of 252,000 following bursts were lost against 240
+  with the earlier hold of the search (38 against 16 of the 31,728 after a
+  burst more than 6 dB weaker), and bursts of 9 symbols, which neither rule
+  touches, lost 37 of 28,000. At 10 dB that probe received every burst.
+- The block cannot tell a payload end at a wrong place from the right one.
+  When a short burst is detected too late for its own marker, its payload
+  ends inside the next burst's preamble, and the clear drops that
+  preamble's products gathered so far, so the burst is crossed one
+  repetition later at 10 dB. It is lost when the end comes after its
+  preamble repetition 16 at the reset values. Test `enable_inside_abut`
+  checks every trial whose first burst the block left before repetition
+  R - P - K_a - 4 (14). In a model probe outside the make targets (16,000
+  trials) every second burst was received whose first ended by repetition
+  16, against 8 to 10 with the earlier hold.
+- The end of a false detection does not clear the sum. In a probe outside
+  the make targets with the earlier hold, a burst detected late that failed
+  the signal test near its end left its marker in the sums, so that the next
+  burst crossed 2 or 3 repetitions in with its frequency estimate off by
+  more than 2,000 in 28 of 119 cases, though it was received every time.
 - A false detection keeps the block busy for about 2,200 samples until the
   signal test rejects it. A burst whose preamble starts 100 samples after
   such a detection (made on noise at THRESH = 700 in test `late_detect`) is
   first detected 17 or 18 repetitions into its preamble and takes its marker
   one repetition late on 7 of 20 seeds; from 400 samples on it is received.
   The model does the same, so this is the algorithm's, and it breaks
-  design-review row DM1 (row 39). No chain test runs BURST_SYMS = 1 or 2,
+  design-review row DM1 (row 39). In test `enable_inside_abut`, where a
+  first burst is detected too late for its own marker, that detection ended
+  false in 748 of 2,400 trials over seeds 1 to 20 (mostly by the marker
+  timeout inside the second burst's preamble), and the second burst was
+  then lost in 216 of them, with the clear of the sum as with the earlier
+  hold (`make test-demod-sweep`). No chain test runs BURST_SYMS = 1 or 2,
   because the chain's bursts are codewords.
 - `make dmrtlfer` comes from release 1.1, with the marker test of one
   repetition at a time, the threshold test on the energy alone and the
@@ -565,10 +574,15 @@ Burst demodulator:
   preamble repetition, the signal test fails, and the false detection lasts
   past most of the preamble, so the burst is lost (test `extremes`, 10 of 20
   seeds, in the model as in the RTL). The interface gives no threshold for
-  each K_det. At K_det = 1 there is never a hold after a burst, and a model
-  probe outside the make targets at PRE_REPS 13 with bursts of 1 to 4
+  each K_det. At K_det = 1 the sum is never cleared after a burst, and a
+  model probe outside the make targets at PRE_REPS 13 with bursts of 1 to 4
   symbols back to back gave payloads that ended at no burst's end (116 in
-  1,600 bursts), as before the hold.
+  1,600 bursts). The default THRESH also fires on noise at K_det 2 and 3: a
+  model probe outside the make targets gave 617 and 164 detections in 2e6
+  samples at level 1/8 (K_det 4: 16, K_det 8: none), against the target of
+  at most one in 1e7, and at K_det 2 lost 43 of 96 first bursts after
+  noise. Bursts back to back at K_det 2 and 3 were lost in the same probe
+  with the clear as with the earlier hold.
 - The chain tests run two or three bursts a test and the full code once, and
   `make dmrtlfer` six bursts a point by default (a burst takes about 50 s of
   one core), so they show that the RTL matches the models on noisy bursts and
