@@ -152,7 +152,7 @@ repetitions at the same sample phase is ::
 
 and is kept as S_n = S_(n-128) + Dq_n - Dq_(n - 128 K_det), which is exact
 because every term is an integer. After some bursts the sum is cleared (see
-Burst sequence): it then takes only the products Dq_m with m after the end
+Burst sequence). It then takes only the products Dq_m with m after the end
 of the burst, and S_(n-128) and Dq_(n - 128 K_det) count as zero where their
 sample is not after it. The energy covers the same K_det
 repetitions::
@@ -170,8 +170,8 @@ of n::
     m = 128 (floor(n / 128) - 4) + (n mod 2)
     H_n = max(E_n, E_m),  E_m = 0 for m < 0
 
-After a burst ends, the sum keeps its last products for 128 (K_det + 1)
-samples while the energy loses the same repetitions. Once two or three of
+After a burst that does not clear the sum (see Burst sequence), the sum
+keeps its last products for 128 (K_det + 1) samples while the energy loses the same repetitions. Once two or three of
 them are left, the sum has the spread of a sum of that many terms rather than
 K_det, and with E_n alone a strong burst followed by weaker input was
 detected again 406 to 995 samples after its end (test ``late_detect``, every
@@ -911,9 +911,9 @@ Limits
 * The detector's frequency estimate at the operating point has a spread of
   about 0.18 rad a repetition. The acquisition loop removes it during PULL-IN
   and ESTIMATE, and its residual lowers A / sigma at the signal test.
-* A burst that follows at once a short burst (M <= K_det) is crossed once
-  its own products refill the cleared sum, while H still holds the energy of
-  the ended burst. At the operating point, after a burst more than 6 dB
+* A burst that follows at once a received burst with M <= K_det is crossed
+  once its own products refill the cleared sum, while H still holds the
+  energy of the ended burst. At the operating point, after a burst more than 6 dB
   weaker, it can cross on one or two products, and theta from so few is
   poor. In a model probe outside the make targets, with bursts of 1 to 6
   symbols back to back at levels from 1/16 to 1/4 of full scale (seeds 12
@@ -927,11 +927,18 @@ Limits
   is taken in the next burst's preamble and ends there, and the clear drops
   the products of that preamble gathered so far. That burst is then crossed
   once they refill, one repetition later at 10 dB, and it is lost when the
-  end comes after its preamble repetition 16 at the reset values. In a model
-  probe outside the make targets (ENABLE set inside the first burst's
-  preamble repetition 9 to 16, bursts of 1 to 4 symbols, 10 dB, seeds 21
-  and 22, 16,000 trials) every second burst was received whose first ended
-  in its preamble by repetition 16.
+  end comes in about its preamble repetition 16 or later at the reset
+  values. In test ``enable_inside_abut`` on seeds 1 to 20 of ``make
+  test-demod-sweep`` every second burst was received whose first the block
+  left by repetition 15, and the one left in repetition 16 was lost. With
+  the earlier hold of the search, a model probe outside the make targets
+  received the second burst only when the first ended by repetition 8 to
+  10.
+* The default THRESH fires on noise at small K_det. A model probe outside
+  the make targets gave 617 and 164 detections in 2e6 samples at level 1/8
+  at K_det 2 and 3, 16 at K_det 4 and none at K_det 8, and at K_det 2 lost
+  43 of 96 first bursts after noise. The interface gives no threshold for
+  each K_det.
 * The end of a false detection does not clear the sum. When a burst is
   detected late and fails the signal test near its end, its marker is still
   in the sums, and a preamble that follows at once can cross early with

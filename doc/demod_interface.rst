@@ -178,8 +178,8 @@ symbol 0, and BURSTS counts it. The threshold is tested again from the
 filtered sample after the one that completed that last chip. After a
 received burst whose marker is still in the detector's sums, that is with
 M <= K_det, where M is N, or 2 when N is 1, the detector's sum is cleared at
-that sample and then holds only products of later samples. In every state
-but PAYLOAD the block emits nothing.
+the sample that completed that last chip, so that it holds only products of
+later samples. In every state but PAYLOAD the block emits nothing.
 
 A preamble that starts directly after the previous burst's last chip is
 received, because the detector runs on every sample in every state. After a

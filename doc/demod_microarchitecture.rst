@@ -824,6 +824,6 @@ two-port array with the 256x32 macro. Tiled with the 1024x32 macro the ring
 would take four macros and about 0.5 mm^2 less.
 
 The synthesis of the whole block at 96 MHz on the slow corner (``make synth``)
-gives 157 k cells, of which 18.6 k are flops, and 4.13 mm^2, of which the
+gives 159 k cells, of which 19.0 k are flops, and 4.17 mm^2, of which the
 twenty macros take 1.93 mm^2. The logic is therefore about 2.2 mm^2, more
 than the estimate above.

@@ -663,9 +663,9 @@ after it.
        lost. The model does the same.
      - Serious
      - The false detection came from the first burst's marker, still in the
-       detector's sums. With the hold after a burst of row 53 no crossing
-       counts until the marker has left them, and the second burst is
-       received at 50, 150 and 300 samples.
+       detector's sums. The sum is now cleared at the end of such a burst
+       (rows 53 and 60), and the second burst is received at 50, 150 and
+       300 samples.
      - ``make test-demod-sweep``, test ``short_gap``: received on all 20
        seeds at 50, 150 and 300 samples (with the look-ahead marker test of
        row 47 and no hold, one repetition late on all 20 seeds at 50
@@ -733,7 +733,9 @@ energy held from four blocks back, the marker test with a look-ahead of one
 repetition, and Q' of 7 bits for the decoder's update. Each was reviewed
 against its chapters, the RTL and the model, with planted faults on copies
 and probes of the model that are not kept. The rows below are what that
-found, with the last row from the synthesis runs on the changed RTL.
+found, with row 52 from the synthesis runs on the changed RTL. Rows 53 to
+61 are faults that later tests found, with their fixes and the reviews of
+those fixes.
 
 .. list-table::
    :header-rows: 1
@@ -894,8 +896,9 @@ found, with the last row from the synthesis runs on the changed RTL.
        replaced an earlier hold of the search). A burst with M > K_det
        clears nothing. The model, the control unit's pulse and the
        detector's repetition sum carry the rule.
-     - ``make test-demod-sweep``, all 28 tests on seeds 1 to 20, with
-       ``short_bursts_mixed`` and ``short_bursts_close`` no longer listed,
+     - ``make test-demod-sweep``, all 29 tests on seeds 1 to 20 with the
+       clear of the sum (580 passed), with ``short_bursts_mixed`` and
+       ``short_bursts_close`` no longer listed,
        and the new tests ``short_abut`` (eight bursts of each length from 1
        to 6 symbols back to back at the reset values, each with its own
        carrier offset, clock offset and level, every beat checked against
@@ -904,8 +907,8 @@ found, with the last row from the synthesis runs on the changed RTL.
        ``make test-demod-top`` with the two new tests failed on seeds 1 to
        5: ``short_abut`` lost 3 to 9 of 48 bursts with 10 to 31 beats at no
        burst, ``short_abut_reps`` 1 to 3 of 32 with 22 to 40. The control
-       unit's testbench checks the clear after bursts of one to eight
-       symbols at K_det 2, 8 and 15, and the detector's testbench compares
+       unit's testbench checks the clear after bursts of one, two, three
+       and eight symbols at K_det 2, 8 and 15, and the detector's testbench compares
        cleared sums with the model.
    * - 54
      - Review of the timing change of row 52. The old and new recovery
@@ -1038,8 +1041,8 @@ found, with the last row from the synthesis runs on the changed RTL.
      - The block enabled while a short burst's preamble is under way, with a
        second burst directly after it. The first burst is detected too late
        for its own marker, its marker test fires on the second burst's
-       preamble, and its payload ends 8 to 14 repetitions into that
-       preamble. The hold of the search after a burst of row 53 then
+       preamble, and its payload ends inside that preamble (8 to 14
+       repetitions in, where the hold lost the burst). The hold of the search after a burst of row 53 then
        counted no crossing for 128 (K_det + 1 - M) samples, the second
        burst was first crossed 17 to 20 repetitions into its preamble, and
        it was lost with N beats of other symbols.

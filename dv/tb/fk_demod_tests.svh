@@ -2072,16 +2072,9 @@
     return abut_sample_at.exists(accepted) ? abut_sample_at[accepted] : -1;
   endfunction
 
-  // Each trial clears ENABLE, sends zeros, bursts W and X of N symbols back to back and noise,
-  // and sets ENABLE while W's preamble repetition 9 to 16 is received. W is then detected too
-  // late for its own marker, and its payload is taken in X's preamble. W's last beat gives the
-  // repetition of X's preamble in which the block left W, one repetition after that beat when
-  // N is 1. X must be received whole when the block left W before repetition R - P - K_a - 4
-  // (14 at the reset values). The sum cleared there has refilled with enough of X's products
-  // to cross within three repetitions, so X is crossed by repetition R - P - K_a - 2, the
-  // latest whose marker still comes after ESTIMATE under the sum rule for R. The held energy
-  // of a stronger W delays a crossing only to about K_det + 5 repetitions into X's preamble.
-  // Trials that left W later, or in which W gave no beat, are only counted.
+  // X must be received when the block left W before repetition R - P - K_a - 4 of X's preamble,
+  // because the cleared sum refills within three repetitions and a crossing by R - P - K_a - 2
+  // still puts X's marker after ESTIMATE.
   task automatic test_enable_inside_abut();
     int reps;
     int bound;

@@ -57,7 +57,7 @@ module fk_dm_detect_check
       valid_s14 && threshold_s14 && ctrl_detect_search
   ));
 
-  // the sample that ended the burst is in cycle 11
+  // a sample is in cycle 11 at the clear
   a_clear_on_sample :
   assert property (disable iff (!rst_n) ctrl_detect_sum_clear |-> valid_s11);
 

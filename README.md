@@ -159,7 +159,7 @@ every unit, the CN store with its SRAM macros among them. The reduced gf64
 top is 820 k cells, so its input buffer (`fk_ingest` with its 48 SRAM
 macros), its VN lane and its CN unit are laid out one by one. The full
 builds' timing is covered by `make synth`, whose estimate includes the wires
-and clock tree of the full size. The demodulator, at 156 k cells, is laid out whole from the
+and clock tree of the full size. The demodulator, at 159 k cells, is laid out whole from the
 same configuration and constraints.
 
 ## Measured results
@@ -181,7 +181,7 @@ the demodulator's saturations. The code slot tables now take each write
 one cycle after its access phase, from registers that reset cannot reach,
 so that a reset at any instant leaves every entry old or new. After a
 received burst whose marker is still in the detector's sums, the
-demodulator now clears the sums, so that short bursts sent back to back are
+demodulator now clears the detector's repetition sum, so that short bursts sent back to back are
 received. Each table says which figures were
 measured again on this tree.
 
@@ -305,10 +305,10 @@ the mutant builds, and the gf64 build and its tests set the run's length.
 | --- | --- | --- |
 | Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat, each inequality of the marker test decides alone at its bound | 41 passed, 0 failed, 1 listed known issue (the second operating-point burst, which the decoder loses at its offset of 1) | |
 | Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 85,782 samples and 19 peaks (215 threshold tests decided by the held energy, 9 clears of the sum, with 6,569 sums, 4 crossings and 4 peaks within 128 K_det samples after them), timing 8,629 strobes, carrier 8,960 chips (256 at the corners of the range, clamped by the derotator), correlator 3,042 checks (42 markers found in 104 tests, 90 of them at a bound of one inequality), decision 72,123 checks, output 1,448 checks, back end together 1,680 checks, control 1,623 checks | |
-| Top-level tests, every symbol, detection and beat compared with the model (seed 7 of `make test-demod-sweep`, the arguments of `make test-demod-top`) | 29 of 29 passed | |
+| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-sweep`, seed 7, the seed of `make test-demod-top`) | 29 of 29 passed | |
 | The same on seeds 1 to 20 (`make test-demod-sweep`) | 580 passed, 0 failed, no listed known issue; 395,877 symbols, 10,152 detections (1,832 false) and 148,475 beats compared | |
 | Short bursts back to back, each with its own carrier offset, clock offset and level, every beat checked against the symbols sent (`make test-demod-sweep`, tests `short_abut` and `short_abut_reps`, seeds 1 to 20) | every burst received whole, no beat at no burst, no symbol error: 48 bursts of 1 to 6 symbols a run at the reset values, and 32 of 1, 2, 3 and 6 symbols at PRE_REPS 33, DET_REPS 15, PULL_REPS 4, AMP_REPS 4 | |
-| ENABLE set inside a short burst's preamble with a second burst directly after it (`make test-demod-sweep`, test `enable_inside_abut`, 120 trials a seed, N = 1 to 4, seeds 1 to 20) | the second burst received whole in all 1,533 trials in which the block left the first before the second's preamble repetition 14, which the test requires; of the 119 that left it later 7 received; of the 748 in which the first burst gave no beat (its detection ended false) 532 received | |
+| ENABLE set inside a short burst's preamble with a second burst directly after it (`make test-demod-sweep`, test `enable_inside_abut`, 120 trials a seed, N = 1 to 4, seeds 1 to 20) | The second burst was received whole in all 1,533 trials in which the block left the first before the second's preamble repetition 14, which the test requires. Of the 119 trials that left it later, 7 received it, and of the 748 in which the first burst gave no beat (its detection ended false), 532 | |
 | Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 147,715 such beats, none early (80 more were later, behind pending beats) | 57 cycles, the specification's |
 | Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,081 cycles | |
 | Chain on the model of release 1.1, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 49 to 52 at 1.5 dB, 41 to 44 at 1.6 dB, 45 to 48 at 1.7 dB) | FER 4.38e-2, 9.75e-3 and 3.25e-3; FER 1e-2 at 1.60 dB against 1.43 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`), a loss of 0.17 dB; 6, 3 and 3 bursts missed | loss of 1.0 dB or less at 20,000 bursts a point |
@@ -347,7 +347,7 @@ this tree, except the rows marked release 1.1 and the model's runs without
 `--follow` (the chain on the model, the missed bursts and marker errors
 after noise, and the false detections on noise), which were not run again.
 In those runs each burst follows a restart, and a burst of 1,008 symbols,
-or one stopped at its first beat, has no clear of the sums after it. The
+or one stopped at its first beat, has no clear of the sum after it. The
 model's sixteen follow-on runs of the algorithm chapter were run again with
 `--acquire 1` and gave the same output as before the clear, because the
 stronger burst's 32 symbols leave the sum uncleared. The chain FER of seeds
@@ -543,12 +543,14 @@ Burst demodulator:
   When a short burst is detected too late for its own marker, its payload
   ends inside the next burst's preamble, and the clear drops that
   preamble's products gathered so far, so the burst is crossed one
-  repetition later at 10 dB. It is lost when the end comes after its
-  preamble repetition 16 at the reset values. Test `enable_inside_abut`
-  checks every trial whose first burst the block left before repetition
-  R - P - K_a - 4 (14). In a model probe outside the make targets (16,000
-  trials) every second burst was received whose first ended by repetition
-  16, against 8 to 10 with the earlier hold.
+  repetition later at 10 dB. It is lost when the end comes in about its
+  preamble repetition 16 or later at the reset values. Test
+  `enable_inside_abut` requires the second burst in every trial whose first
+  the block left before repetition R - P - K_a - 4 (14). On seeds 1 to 20
+  of `make test-demod-sweep` every second burst was received whose first was
+  left by repetition 15, and the one left in repetition 16 was lost. With
+  the earlier hold a model probe outside the make targets received the
+  second burst only when the first ended by repetition 8 to 10.
 - The end of a false detection does not clear the sum. In a probe outside
   the make targets with the earlier hold, a burst detected late that failed
   the signal test near its end left its marker in the sums, so that the next
@@ -577,12 +579,13 @@ Burst demodulator:
   each K_det. At K_det = 1 the sum is never cleared after a burst, and a
   model probe outside the make targets at PRE_REPS 13 with bursts of 1 to 4
   symbols back to back gave payloads that ended at no burst's end (116 in
-  1,600 bursts). The default THRESH also fires on noise at K_det 2 and 3: a
-  model probe outside the make targets gave 617 and 164 detections in 2e6
-  samples at level 1/8 (K_det 4: 16, K_det 8: none), against the target of
-  at most one in 1e7, and at K_det 2 lost 43 of 96 first bursts after
-  noise. Bursts back to back at K_det 2 and 3 were lost in the same probe
-  with the clear as with the earlier hold.
+  1,600 bursts). A model probe outside the make targets found that the
+  default THRESH also fires on noise at K_det 2 and 3, with 617 and 164
+  detections in 2e6 samples at level 1/8 (16 at K_det 4 and none at
+  K_det 8), against the target of at most one in 1e7. At K_det 2 it lost
+  43 of 96 first bursts after noise. Of bursts sent back to back at 10 dB
+  in groups of eight, it lost 83 of 768 at K_det 2 and 22 of 1,024 at
+  K_det 3 with the clear of the sum, and 85 and 22 with the earlier hold.
 - The chain tests run two or three bursts a test and the full code once, and
   `make dmrtlfer` six bursts a point by default (a burst takes about 50 s of
   one core), so they show that the RTL matches the models on noisy bursts and
