@@ -508,10 +508,16 @@ the sum is cleared at n_e: from n_e + 1 on ::
 
 A product Dq_m with m > n_e takes its earlier window from samples after
 n_e - 254, which lie in the burst's last two repetitions, both after the
-marker because M >= 2. The energy and the held energy run on. Crossings count
-from n_e + 1, so a preamble that follows at once is crossed once its own
-products in the sum reach the threshold, as a preamble that follows noise
-is, and theta is the angle of its products alone. When the payload ended at
+marker because M >= 2. The marker reaches the cleared sum only through the
+tails of the chip pulse. The energy and the held energy run on. Crossings
+count from n_e + 1, so a preamble that follows at once is crossed once its
+own products in the sum reach the threshold, as a preamble that follows
+noise is. In the first repetition after n_e the earlier window of each
+product still lies in the ended burst, so these products carry the angle of
+neither burst. From the second repetition on they are the new preamble's
+own. A crossing by preamble repetition
+R - P - K_a - 2 puts the marker after the last ESTIMATE repetition, which
+the rule R >= K_det + P + K_a + 10 leaves room for. When the payload ended at
 a wrong place inside the next burst's preamble, clearing drops the
 products of that preamble gathered so far, and the burst is crossed once
 they have refilled the sum. After a burst with M > K_det the sum holds no
@@ -934,6 +940,20 @@ Limits
   the earlier hold of the search, a model probe outside the make targets
   received the second burst only when the first ended by repetition 8 to
   10.
+* At K_det 2 a crossing can come in the first repetition after a clear, on
+  products whose earlier window is the ended burst's last payload
+  repetition. Their angle is wrong, the signal test fails, and the burst is
+  lost. In a model probe outside the make targets with noiseless bursts of
+  2 symbols back to back at K_det 2, 6 of 300 following bursts were lost,
+  against none with the earlier hold of the search. Clearing until both
+  windows of a product lie after n_e (n_e + 254) received all 300 in a
+  model copy, with crossings about two repetitions later, but that form is
+  not the design.
+* With M = K_det + 1, where nothing is cleared, a crossing on the ended
+  burst's payload products loses the following burst in about 15 % of
+  cases at K_det 2, 8 % at 3, 4 % at 4 and 1 in 300 at 5 and 6 (model
+  probe outside the make targets, noiseless, with the clear, the earlier
+  hold or no rule alike).
 * The default THRESH fires on noise at small K_det. A model probe outside
   the make targets gave 617 and 164 detections in 2e6 samples at level 1/8
   at K_det 2 and 3, 16 at K_det 4 and none at K_det 8, and at K_det 2 lost

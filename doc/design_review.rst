@@ -1067,3 +1067,35 @@ those fixes.
        crossings and peaks with the model. The sixteen follow-on runs of
        the algorithm chapter (``make dmfer ... --follow``, acquisition
        mode) gave the same output as before the change.
+   * - 61
+     - Review of the clear of row 60. The review found the model and the
+       RTL equal to the sample (a probe testbench against the chapter's
+       formula over 8 seeds, with clears close together, restarts with a
+       new K_det, about 220 restarts in the pulse's cycle, input gaps and
+       the 16-bit wrap, and the end sample in the detector's cycle 11 on
+       every pulse of the top-level tests), no product of a marker
+       repetition in the cleared sum but through the pulse tails (below
+       1e-3 of a product), and the cycle met (the cycle-11 adder at
+       +0.22 ns with the layout margin held back, against +0.41 before).
+       Planted faults on copies (pulse a cycle early or late, after false
+       detections, wrong M compares, counts off by one, a missing gate)
+       were caught by the unit testbenches, but for a leaving window wrong
+       only above K_det 8, which ``short_abut_reps`` catches, and a
+       restart that sets the count to zero, which changes nothing. It
+       found that at K_det 2 a burst of 2 symbols followed at once loses
+       the next burst in 6 of 300 noiseless trials in the model, against
+       none with the hold, because the first products after the clear
+       take their earlier window from the ended burst; that with M = K_det
+       + 1 all forms lose following bursts at K_det 2 to 6; and text that
+       still described the hold.
+     - Serious
+     - Not fixed. The stale text was mended, and the losses at K_det 2 and
+       the ones at M = K_det + 1 are listed limits. A clear until both windows of a
+       product lie after the end received all 300 in a model copy but is
+       not the design. The detector's testbench clears at K_det 4 and 6
+       only. A marker taken one repetition early with N <= 2, and a
+       timeout after a missed marker, can leave marker products in the
+       sum, which was reasoned and not probed.
+     - ``make test-demod`` and ``make test-demod-sweep`` (580 passed). The
+       review's probes and testbench copies were run outside the make
+       targets and are not part of the project.

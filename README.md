@@ -551,6 +551,19 @@ Burst demodulator:
   left by repetition 15, and the one left in repetition 16 was lost. With
   the earlier hold a model probe outside the make targets received the
   second burst only when the first ended by repetition 8 to 10.
+- At K_det 2 a crossing can come in the first repetition after a clear, on
+  products whose earlier window is the ended burst's last payload
+  repetition, with a wrong angle, so the burst fails the signal test and is
+  lost. In a model probe outside the make targets with noiseless bursts of
+  2 symbols back to back at K_det 2, 6 of 300 following bursts were lost,
+  against none with the earlier hold. A model copy that clears until both
+  windows of a product lie after the end received all 300, with crossings
+  about two repetitions later, but it is not the design and was not
+  reviewed. With M = K_det + 1, where nothing is cleared, the following
+  burst was lost in about 15 % of cases at K_det 2, 8 % at 3, 4 % at 4 and
+  1 in 300 at 5 and 6, with the clear, the earlier hold or no rule alike
+  (same probe). No top-level test sends bursts back to back at a K_det
+  other than 8 and 15.
 - The end of a false detection does not clear the sum. In a probe outside
   the make targets with the earlier hold, a burst detected late that failed
   the signal test near its end left its marker in the sums, so that the next
