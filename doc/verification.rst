@@ -1934,11 +1934,10 @@ requires two detections. Both compare every record with the model as the other
 tests do.
 
 A run of ``make coverage`` on the data of ``make test-demod-top`` (SEED = 7)
-and ``make test-demod-sweep`` (seeds 1 to 20), 26 tests each, in the
-``.ci/run`` of this tree read 516 runs. The 30 runs of ``short_bursts_mixed``
-and ``short_bursts_close`` that failed as listed known issues wrote no data.
-With the exclusions of the next section the demodulator reached 100.0 % of
-lines (351 of 351) and 99.8 % of branches (487 of 488), and every cover
+and ``make test-demod-sweep`` (seeds 1 to 20), 29 tests each, in the
+``.ci/run`` of this tree read 609 runs. With the exclusions of the next
+section the demodulator reached 100.0 % of lines (358 of 358) and 99.8 % of
+branches (497 of 498), and every cover
 point was hit but the two gaps. The arm of ``fk_dm_ctrl`` that gives the
 symbol kind MARKER once the payload count has reached BURST_SYMS is now
 reached. The four saturations that no test had reached
