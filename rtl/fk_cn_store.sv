@@ -4,6 +4,7 @@ module fk_cn_store
 (
     input  logic        clk,
     input  logic        rst_n,
+    input  store_read_t seq_store_read_ahead,
     /* verilator lint_off UNUSEDSIGNAL */
     input  layer_desc_t seq_store_desc_s0,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -13,6 +14,7 @@ module fk_cn_store
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  logic [CN_MSG_W-1:0] read_data_s0;
   logic [CN_MSG_W-1:0] read_data_s1;
 
   fk_ram_1r1w #(
@@ -23,22 +25,35 @@ module fk_cn_store
       .wr_en  (cn_store_write_s7.valid),
       .wr_addr(cn_store_write_s7.cn_row),
       .wr_data(cn_store_write_s7.msg),
-      .rd_en  (seq_store_desc_s0.valid),
-      .rd_addr(seq_store_desc_s0.cn_row),
-      .rd_data(read_data_s1)
+      .rd_en  (seq_store_read_ahead.valid),
+      .rd_addr(seq_store_read_ahead.cn_row),
+      .rd_data(read_data_s0)
   );
+
+  // The macro's output is registered before the lanes, so S1 starts from a
+  // flop and not from the macro's access time.
+  always_ff @(posedge clk) begin
+    read_data_s1 <= read_data_s0;
+  end
 
   assign store_vn_msg_s1 = cn_msg_t'(read_data_s1);
 
 `ifndef SYNTHESIS
-  // A row is read again at least M - 7 cycles after its write. Only the first
-  // layers of a new frame can meet the last writes of the frame before, and
-  // iteration 0 ignores the old message.
+  // The read of an issued layer is the one made at the edge before its S0.
+  // A row is read again at least M - 8 cycles after its write, so only the
+  // first layers of a new frame can meet the last writes of the frame before,
+  // and iteration 0 ignores the old message.
   a_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_store_desc_s0.valid && cn_store_write_s7.valid
-      && seq_store_desc_s0.cn_row == cn_store_write_s7.cn_row
-      |-> seq_store_desc_s0.iter == '0);
+      seq_store_read_ahead.valid && cn_store_write_s7.valid
+      && seq_store_read_ahead.cn_row == cn_store_write_s7.cn_row
+      |=> !seq_store_desc_s0.valid || seq_store_desc_s0.iter == '0);
+
+  // the read made ahead is the row of the layer in S0
+  a_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_store_desc_s0.valid |-> $past(seq_store_read_ahead.valid)
+      && $past(seq_store_read_ahead.cn_row) == seq_store_desc_s0.cn_row);
 `endif
 
 endmodule

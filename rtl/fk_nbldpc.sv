@@ -45,6 +45,7 @@ module fk_nbldpc
   stop_table_t term_all_stops;
 
   layer_desc_t seq_pipe_desc_s0;
+  store_read_t seq_store_read_ahead;
   layer_desc_t pipe_all_desc_s1;
   layer_desc_t pipe_all_desc_s2;
   layer_desc_t pipe_all_desc_s4;
@@ -93,7 +94,8 @@ module fk_nbldpc
     .seq_term_frame           (seq_term_frame),
     .term_seq_done            (term_seq_done),
     .term_all_stops           (term_all_stops),
-    .seq_pipe_desc_s0         (seq_pipe_desc_s0)
+    .seq_pipe_desc_s0         (seq_pipe_desc_s0),
+    .seq_store_read_ahead     (seq_store_read_ahead)
   );
 
   // descriptor pipeline
@@ -132,6 +134,7 @@ module fk_nbldpc
   fk_cn_store u_cn_store (
     .clk              (clk),
     .rst_n            (rst_sync_n),
+    .seq_store_read_ahead (seq_store_read_ahead),
     .seq_store_desc_s0 (seq_pipe_desc_s0),
     .store_vn_msg_s1  (store_vn_msg_s1),
     .cn_store_write_s7 (cn_all_write_s7)

@@ -93,6 +93,12 @@ package fk_pkg;
     addr_t [NB_MAX-1:0] lane_addr;
   } layer_desc_t;
 
+  // sequencer to CN store, one cycle ahead of the layer's S0
+  typedef struct packed {
+    logic valid;
+    cn_row_t cn_row;
+  } store_read_t;
+
   // ingest to sequencer, in the cycle a frame's tlast beat is accepted
   typedef struct packed {
     logic valid;

@@ -25,7 +25,8 @@ module fk_seq
     output frame_info_t                   seq_term_frame,
     input  frame_done_t                   term_seq_done,
     input  stop_table_t                   term_all_stops,
-    output layer_desc_t                   seq_pipe_desc_s0
+    output layer_desc_t                   seq_pipe_desc_s0,
+    output store_read_t                   seq_store_read_ahead
 );
 
   logic [ITER_W-1:0] imax;
@@ -89,7 +90,8 @@ module fk_seq
       .seq_term_frame          (seq_term_frame),
       .frame_done              (term_seq_done.valid),
       .tag_stopped             (tag_stopped),
-      .seq_pipe_desc_s0        (seq_pipe_desc_s0)
+      .seq_pipe_desc_s0        (seq_pipe_desc_s0),
+      .seq_store_read_ahead    (seq_store_read_ahead)
   );
 
 endmodule

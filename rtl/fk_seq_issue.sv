@@ -16,7 +16,8 @@ module fk_seq_issue
     output frame_info_t                                       seq_term_frame,
     input  logic                                              frame_done,
     input  logic         [       1:0]                         tag_stopped,
-    output layer_desc_t                                       seq_pipe_desc_s0
+    output layer_desc_t                                       seq_pipe_desc_s0,
+    output store_read_t                                       seq_store_read_ahead
 );
 
   localparam int unsigned RING_W = 2;
@@ -65,11 +66,13 @@ module fk_seq_issue
 
   // candidate layer, the next one to issue
   logic cand_valid;
+  logic cand_valid_next;
   layer_t cand_layer;
   logic [ITER_W-1:0] cand_iter;
   logic [BROW_W-1:0] cand_brow;
   addr_t cand_row;
   cn_row_t cand_cn_row;
+  cn_row_t cand_cn_row_next;
   logic cand_first;
   logic cand_last;
   logic [NB_MAX-1:0] cand_lane_en;
@@ -268,14 +271,28 @@ module fk_seq_issue
     end
   end
 
+  assign cand_valid_next = start_load || (cand_valid && !cand_done);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid <= 1'b0;
-    end else if (start_load) begin
-      cand_valid <= 1'b1;
-    end else if (cand_done) begin
-      cand_valid <= 1'b0;
+    end else begin
+      cand_valid <= cand_valid_next;
     end
+  end
+
+  always_comb begin
+    if (start_load) begin
+      cand_cn_row_next = '0;
+    end else if (issue) begin
+      cand_cn_row_next = iter_wrap ? '0 : cand_cn_row + 1'b1;
+    end else begin
+      cand_cn_row_next = cand_cn_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cand_cn_row <= cand_cn_row_next;
   end
 
   always_ff @(posedge clk) begin
@@ -284,7 +301,6 @@ module fk_seq_issue
       cand_iter <= '0;
       cand_brow <= '0;
       cand_row <= '0;
-      cand_cn_row <= '0;
       cand_first <= 1'b1;
       cand_last <= layer_is_last('0, '0, '0, frame_imax, frame_mb);
       for (int j = 0; j < NB_MAX; j++) begin
@@ -296,7 +312,6 @@ module fk_seq_issue
       cand_iter <= next_iter;
       cand_brow <= next_brow;
       cand_row <= next_row;
-      cand_cn_row <= iter_wrap ? '0 : cand_cn_row + 1'b1;
       cand_first <= next_iter == '0 && next_brow == '0;
       cand_last <= layer_is_last(next_iter, next_brow, next_row, frame_imax, frame_mb);
       cand_lane_addr <= next_lane_addr;
@@ -318,6 +333,12 @@ module fk_seq_issue
     seq_pipe_desc_s0.lane_en = cand_lane_en;
     seq_pipe_desc_s0.lane_addr = cand_lane_addr;
   end
+
+  // The CN store reads the next candidate's row one cycle early and registers
+  // the data at the end of S0, because the macro's access time leaves too
+  // little of S1 for the recovery. A held candidate is read again.
+  assign seq_store_read_ahead.valid  = cand_valid_next;
+  assign seq_store_read_ahead.cn_row = cand_cn_row_next;
 
   // input slot free once the last first-touch layer has read it in S1
   always_ff @(posedge clk or negedge rst_n) begin
