@@ -2170,10 +2170,15 @@ task automatic test_shiftwrap();
   // The table write path has no reset, so an entry is deposited only well after power-up,
   // when no posted write can land on it. The deposit is a change without a write, so the
   // sequencer checker is off across its edge. Verilator turns every assertion off here.
+  // A netlist has no such register by name, so the test can't run on one.
+`ifdef FK_TB_NETLIST
+  fail("test setup: the deposit into SHIFT needs the RTL's register names");
+`else
   $assertoff(0, u_dut.u_seq.u_seq_check);
   u_dut.u_seq.u_regs.shift_table[0][3][0] = addr_t'(Z);
   repeat (2) @(posedge clk);
   #1 $asserton(0, u_dut.u_seq.u_seq_check);
+`endif
   reg_read(shift_addr(0, 3, 0), value);
   $display("RESULT %s SHIFT[3][0] of slot 0 reads %0d after the deposit", test_name, value);
   if (value != z) begin
