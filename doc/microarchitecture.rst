@@ -81,11 +81,11 @@ S0 never stalls. Signal names end in the stage in which they are valid.
    * - Stage
      - Work
    * - S0
-     - Issue after the scoreboard check. CN store, first-touch and
-       a posteriori read addresses registered at the end of S0, the
-       first-touch bank entry also as a one-hot select.
+     - Issue after the scoreboard check. CN store read data registered at
+       the end of S0. First-touch and a posteriori read addresses registered
+       at the end of S0, the first-touch bank entry also as a one-hot select.
    * - S1
-     - Old message read. Old C2V recovery per lane. First-touch LLRs formed and
+     - Old C2V recovery per lane. First-touch LLRs formed and
        multiplied by h. A posteriori read, registered at the end of S1 with the
        write of that edge forwarded.
    * - S2
@@ -258,6 +258,11 @@ which each is valid:
      - ``layer_desc_t``
      - seq, all
      - Issued layer. ``valid`` low in a stall.
+   * - ``seq_store_read_ahead``
+     - ``store_read_t``
+     - seq, store
+     - CN store read of the candidate that is in S0 in the next cycle, from
+       the candidate's next state. ``valid`` while a candidate is held.
    * - ``pipe_all_desc_sK``
      - ``layer_desc_t``
      - pipe, all
@@ -464,10 +469,17 @@ set up in the cycle after the write returns the posted value
 write is accepted only while its slot is neither VALID nor busy, and VALID is
 set by a later transfer.
 
-Within a frame the CN store reads row m in S0 and writes it in S7 of the same
-layer one iteration later, at least M - 7 cycles apart. The two ports can meet
-on one address only when a new frame's iteration-0 read coincides with the
-previous frame's last writes, and iteration 0 ignores what it reads.
+The CN store's macros take 5.3 ns from the clock to their read data at the
+slow corner, which leaves too little of S1 for the old message's recovery in
+the lanes. The store therefore reads one cycle ahead and registers the data at
+the end of S0. The sequencer gives it the candidate's next state as the read
+address, so the read made at the edge that starts S0 is that of the layer in
+S0. A held candidate is read again in every cycle of the stall, and only the
+read before the issuing cycle is used. Within a frame the store reads row m at
+the edge before S0 and writes it at the end of S7 of the same layer one
+iteration earlier, at least M - 8 cycles apart. The two ports can meet on one
+address only when a new frame's iteration-0 read coincides with the previous
+frame's last writes, and iteration 0 ignores what it reads.
 
 Observation points
 ------------------
