@@ -232,20 +232,24 @@ decisions satisfy every check.
 
 | Figure (`make synth`, slow corner, 96 MHz) | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.020 ns (release 1.1: +1.008 ns) | +0.997 ns, 0.003 ns short of the margin (release 1.1: +1.007 ns) | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.47 ns (input slots' first-touch read, `read_entry_s1` to `ingest_vn_llr_s2`) | -1.65 ns (VN lane S2, `first_s2` to `total_min_s3`) | |
-| Critical path after repair | input slots' first-touch read (`read_slot_s1` to `ingest_vn_llr_s2`) | CN store read to the VN lane's S1 recovery (`c2v_rest_s2`) | |
-| Cells (registers), area | 2.21 M (368 k), 35.7 mm² | 3.08 M (565 k), 61.5 mm² | |
-| Run time, peak memory | 136 s on 4 threads, 6.4 GB, on a loaded machine | 193 s on 4 threads, 9.2 GB, on a loaded machine | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.031 ns (release 1.1: +1.008 ns) | +1.023 ns (release 1.1: +1.007 ns) | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, netlist as written, with the 1 ns margin held back | -2.08 ns (input slots' first-touch read, `read_entry_s1` to `ingest_vn_llr_s2`) | -1.47 ns (VN lane S2, `first_s2` to `total_min_s3`) | |
+| Critical path after repair | VN lane S2 (`first_s2` to `zref_s3`) | VN lane S2 (`first_s2` to `zref_s3`) | |
+| Cells (registers), area | 2.19 M (369 k), 35.4 mm² | 3.07 M (565 k), 61.6 mm² | |
+| Run time, peak memory | 269 s on 8 threads, 6.5 GB, on a loaded machine | 317 s on 8 threads, 9.7 GB, on a loaded machine | |
 
 These synthesis runs were made on the decoder RTL of this tree, and `make
-synth` fails on gf64 for its margin (see Known issues). The synthesis
+synth` passes on both builds and the demodulator. The CN store registers its
+read data at the end of S0, so the old message's recovery in S1 starts from a
+flop and not from the macros' access time of about 5.3 ns. The synthesis
 constraints hold 1 ns of the period back as setup uncertainty, so that a path
 that meets there keeps that much for layout. The tool spends any slack
-beyond that margin on area, so a change anywhere in the design can move the
-result of a path that it does not touch. The gf32 margin is thin too: the
-next paths are the input slots' first-touch read at +0.02 ns and the APB
-read of the code slot tables at +0.11 ns, with the margin held back.
+beyond that margin on area, so each build ends a few hundredths of a
+nanosecond past the margin, and a change anywhere in the design can move the
+result of a path that it does not touch. With the margin held back, the next
+paths are the VN lane's S2 at +0.02 to +0.06 ns, the gf32 input slots'
+first-touch read at +0.06 ns and the APB read of the code slot tables at +0.10
+ns (gf32) and +0.11 ns (gf64).
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
@@ -403,18 +407,13 @@ Decoder:
   of 1 the decoder leaves 1 of the 1,008 decisions wrong, where offset 0
   decodes the burst. The chain FER at 1.4 dB is several percent, so one
   burst that fails there is expected.
-- gf64 misses the 1 ns layout margin of `make synth` by 0.003 ns: +0.997 ns
-  against the clock after repair, on the CN store's read into the VN lanes'
-  recovery, so `make synth` fails. The clock itself is met, and the full
-  gf64 build is not laid out. Two attempts at the RTL of that path were
-  taken back (design-review row 57): the first left the gate on the path in
-  place, so its +1.040 ns was the tool's variation, and the second removed
-  the gate but ended at +0.710 ns. The same path
-  kept it by 0.11 ns on the RTL before the posted table write, which does
-  not touch it. gf32 keeps the margin by 0.02 ns.
-- Before the tool's repair the netlists miss by 2.47 ns (gf32, the input
+- `make synth` keeps the 1 ns layout margin by 0.03 ns (gf32), 0.02 ns
+  (gf64) and 0.21 ns (demodulator). The tool spends slack past the margin on
+  area, so these small figures are what it leaves, but a change elsewhere can
+  move them either way.
+- Before the tool's repair the netlists miss by 2.08 ns (gf32, the input
   slots' first-touch read, whose one-hot select registers drive about 60
-  loads each before repair) and 1.65 ns (gf64, the VN lane's S2). These are logic paths, not pure fan-out nets.
+  loads each before repair) and 1.47 ns (gf64, the VN lane's S2). These are logic paths, not pure fan-out nets.
 - The test `offsets` interleaves frames of two slots at different nonzero
   offsets. On this tree's RTL it was run on gf64 (seeds 1 to 5 and 11); on
   gf32 only against the model and RTL before Q' of 7 bits for the update
