@@ -121,15 +121,32 @@ estimate_paths=$(awk '
   }
 ' "$out/estimate.txt" | sort -g -k1,1 | head -n 10 |
   awk -F '\t' '{ printf "  %d. slack %s ns, from %s to %s\n", NR, $1, $2, $3 }')
-[[ -n $estimate_paths ]] || { echo "$list: no path in the estimate report" >&2; exit 1; }
+# The estimate is empty for a design without operators, such as a register
+# pipeline, and gatesyn then times the netlist without wires. Only that case,
+# which the run record names, may go without paths.
+critical_estimate=$(head -n 1 <<<"$estimate_paths" | cut -d, -f2-)
+if [[ -z $estimate_paths ]]; then
+  no_operator='the estimate, by which it was built, did not hold this path'
+  if [[ -f $out/estimate.txt && ! -s $out/estimate.txt && $estimate == *"$no_operator"* ]]; then
+    estimate_paths="  none, the estimate holds no operator, so the slack above times the netlist without wires"
+    critical_estimate=" none in the estimate, which holds no operator"
+  else
+    echo "$list: no path in the estimate report" >&2
+    exit 1
+  fi
+fi
 
 # worst endpoints of the netlist as written, before repair
 netlist_paths=$(awk '
   /^Endpoint / { end = $2; sub(/,$/, "", end); slack = $4 }
   /^Startpoint / { start = $2; sub(/,$/, "", start); n++; printf "  %d. slack %s ns, from %s to %s\n", n, slack, start, end }
 ' "$out/paths.txt")
-if [[ $(wc -l <<<"$netlist_paths") -lt 10 ]]; then
-  echo "$list: fewer than ten paths in the path report" >&2
+# Ten paths are expected, or every endpoint of a design that times fewer,
+# such as the reset synchronizer.
+endpoint_count=$(grep -c '^Endpoint ' "$out/endpoints.txt" || true)
+expected_paths=$((endpoint_count < 10 ? endpoint_count : 10))
+if [[ -z $netlist_paths || $(wc -l <<<"$netlist_paths") -lt $expected_paths ]]; then
+  echo "$list: fewer than $expected_paths paths in the path report" >&2
   exit 1
 fi
 
@@ -181,8 +198,8 @@ fi
   echo "area: $area um^2, of which macros $macro_area um^2"
   echo "macros: ${macros:-none}"
   echo "critical path before repair:$(head -n 1 <<<"$netlist_paths" | cut -d, -f2-)"
-  echo "critical path after repair:$(head -n 1 <<<"$estimate_paths" | cut -d, -f2-)"
-  echo "ten worst endpoints before repair, netlist as written:"
+  echo "critical path after repair:$critical_estimate"
+  echo "$(wc -l <<<"$netlist_paths" | sed 's/^10$/ten/') worst endpoints before repair, netlist as written:"
   echo "$netlist_paths"
   echo "ten latest paths after repair, layout estimate (at most four of each kind, port or register to port or register):"
   echo "$estimate_paths"
