@@ -22,7 +22,7 @@ mkdir -p "$out"
 out=$(realpath "$out")
 netlist=$(realpath "$netlist")
 config=$(realpath "$config")
-rm -rf "$out"/{results,logs,reports,objects} "$out"/{flow.log,summary.txt}
+rm -rf "$out"/{results,logs,reports,objects} "$out"/{flow.log,wiring_check.log,summary.txt}
 
 # The flow's steps write files that its make does not know as targets, so it
 # runs one job at a time, even under make -j.
@@ -53,5 +53,14 @@ elif [[ $status -ne 0 ]]; then
   tail -n 40 "$out/flow.log"
   fail "the flow ended with status $status, see $out/flow.log"
 fi
+
+# The sign-off hook finds only nets without any wire. Opens within a net's
+# wire are found by the router's check of the metal.
+reports=$out/reports/ihp-sg13g2/$top/base
+[[ -s $results/6_final.odb ]] || fail "no routed design $results/6_final.odb"
+rm -f "$reports/wiring_check.txt"
+PNR_FINAL_DB=$results/6_final.odb PNR_WIRING_REPORT=$reports/wiring_check.txt \
+  timeout 1800 "$router" -no_init -no_splash -exit "$(dirname "$(realpath "$0")")/pnr_wiring.tcl" \
+  >"$out/wiring_check.log" 2>&1 || { tail -n 20 "$out/wiring_check.log"; fail "the wiring check did not finish"; }
 
 "$(dirname "$0")/pnr_check.sh" "$top" "$out" "$seconds"

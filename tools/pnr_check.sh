@@ -55,6 +55,12 @@ else
 fi
 drc=$(jq -r '.["detailedroute__route__drc_errors"] // empty' "$logs/5_2_route.json" 2>/dev/null || true)
 [[ $drc =~ ^[0-9]+$ ]] || fault "no count of routing violations in $logs/5_2_route.json"
+drc_uncounted=$(jq -r '.["detailedroute__route__drc_errors_not_counted"] // empty' "$logs/5_2_route.json" 2>/dev/null || true)
+[[ $drc_uncounted =~ ^[0-9]+$ ]] || fault "no count of uncounted routing violations in $logs/5_2_route.json"
+
+# opens within routed nets, from the router's check of the final metal
+wiring_faults=$(sed -nE 's/^faults ([0-9]+)$/\1/p' "$reports/wiring_check.txt" 2>/dev/null || true)
+[[ $wiring_faults =~ ^[0-9]+$ ]] || fault "no fault count in $reports/wiring_check.txt"
 
 # supply nets
 grid=$(section "power grid") || fault "no power grid section"
@@ -100,6 +106,10 @@ if [[ -n ${async_from_port:-} && $(grep -c '^from port ' <<<"$pins") -ne $async_
   fault "asynchronous pins from a port do not match their count"
 fi
 
+# The constraints cut rst_n only where the reset synchronizer takes it, so a
+# pin reached from a port only must lie in that synchronizer.
+stray_port_pins=$(sed -n 's/^from port //p' <<<"$pins" | awk '$2 !~ /^u_reset_sync\./ { n++ } END { print n + 0 }')
+
 # run time and peak memory of each step, from the flow's timing lines
 steps=$(grep -h -E '^Elapsed time: .*Peak memory: [0-9]+KB\.$' "$logs"/*.log 2>/dev/null | wc -l)
 [[ $steps -ge 10 ]] || fault "only $steps timed steps in $logs"
@@ -117,12 +127,17 @@ fi
 misses=()
 [[ $unrouted -eq 0 ]] || misses+=("$unrouted unrouted nets")
 [[ $drc -eq 0 ]] || misses+=("$drc routing violations")
+[[ $drc_uncounted -eq 0 ]] || misses+=("$drc_uncounted routing violations left out of the router's count")
+[[ $wiring_faults -eq 0 ]] || misses+=("$wiring_faults wiring faults")
 [[ ${#open_supplies[@]} -eq 0 ]] || misses+=("supply nets not connected: ${open_supplies[*]}")
 [[ $async_unchecked -eq 0 ]] ||
   misses+=("$async_unchecked asynchronous pins without a recovery check")
 [[ $async_checked -gt 0 ]] || misses+=("no recovery check at all")
+[[ $stray_port_pins -eq 0 ]] ||
+  misses+=("$stray_port_pins asynchronous pins reached from a port only outside the reset synchronizer")
+# A slack printed as -0.000 is negative too.
 for key in "${!slack[@]}"; do
-  if awk -v value="${slack[$key]}" 'BEGIN { exit !(value < 0) }'; then
+  if [[ ${slack[$key]} == -* ]] || awk -v value="${slack[$key]}" 'BEGIN { exit !(value < 0) }'; then
     misses+=("${key%.*} at the ${key#*.} corner, slack ${slack[$key]} ns")
   fi
 done
@@ -135,7 +150,8 @@ done
   awk -v logic="${area[logic]}" -v register="${area[register]}" -v macro="${area[macro]}" \
     'BEGIN { printf "area: %.0f um^2 of cells, of which macros %.0f um^2\n", logic + register + macro, macro }'
   echo "nets: $nets, unrouted $unrouted"
-  echo "routing violations: $drc"
+  echo "routing violations: $drc, $drc_uncounted left out of the router's count"
+  echo "wiring faults (opens, dead ends, rings, joints): $wiring_faults"
   echo "supply nets: $([[ ${#open_supplies[@]} -eq 0 ]] && echo "VDD and VSS connected" || echo "open: ${open_supplies[*]}")"
   echo "asynchronous pins: $async_checked with a recovery check, $async_unchecked without, $async_tied tied off, $async_from_port reached from a port only${port_pins:+ ($port_pins)}"
   for corner in "${corners[@]}"; do
