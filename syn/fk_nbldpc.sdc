@@ -19,11 +19,12 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 
 # exceptions
 
-# rst_n asserts asynchronously and is released by the reset synchronizer, so
-# no path from the port has to meet the clock. A unit laid out alone has no
-# synchronizer and takes the released reset at its rst_n port, so there the
-# port delays above time its recovery and removal. Of the designs that read
-# these constraints, only the top has the APB port psel.
-if {[llength [get_ports -quiet psel]] > 0} {
+# In a top (fk_nbldpc, fk_demod) rst_n asserts asynchronously and is released
+# by the reset synchronizer u_reset_sync, so no path from the port has to meet
+# the clock. A unit laid out alone has no synchronizer and takes the released
+# reset at its rst_n port, so there the port delays above time its recovery
+# and removal. The test looks for the synchronizer's cells rather than a port,
+# because units such as the sequencer share the top's APB ports.
+if {[llength [get_cells -quiet u_reset_sync.*]] > 0} {
   set_false_path -from [get_ports rst_n]
 }

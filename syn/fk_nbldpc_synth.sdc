@@ -13,5 +13,8 @@ set_clock_uncertainty -setup 1.0 [get_clocks clk]
 # The internal reset reaches every register unbuffered until placement builds
 # its tree, so its recovery and removal checks are left to the layout, which
 # reads fk_nbldpc.sdc without this line. Before placement only data pins are
-# timed.
-set_false_path -to [all_registers -async_pins]
+# timed. A unit without reset registers (the CN store) has no such pin, and an
+# exception that names nothing would be refused.
+if {[llength [all_registers -async_pins]] > 0} {
+  set_false_path -to [all_registers -async_pins]
+}
