@@ -110,11 +110,14 @@ $(BUILD)/synth/%/summary.txt: $(RTL_SOURCES) syn/fk_nbldpc.sdc syn/fk_nbldpc_syn
 # Layout of reduced builds at 96 MHz, slow and fast corners. A run is named
 # variant/top, and a unit of the design can be laid out alone by its module
 # name. The router reads syn/config.mk and syn/fk_nbldpc.sdc. The reduced
-# gf64 top is too large for the flow, so its input buffer, VN lane and CN unit
-# are laid out one by one. The demodulator has no reduced build and is laid
-# out whole, as the variant demod.
-PNR_RUNS ?= gf32/fk_nbldpc gf64/fk_ingest gf64/fk_vn_lane gf64/fk_cn_unit demod/fk_demod
-PNR_INPUTS := syn/config.mk syn/fk_nbldpc.sdc $(wildcard syn/*.tcl) tools/pnr.sh tools/pnr_check.sh
+# gf64 top is too large for the flow, so each of its units is laid out alone,
+# the VN lane once for its NB_MAX copies. The demodulator has no reduced build
+# and is laid out whole, as the variant demod.
+GF64_UNITS := fk_reset_sync fk_seq fk_desc_pipe fk_ingest fk_cn_store fk_vn_lane fk_cn_unit \
+  fk_llr_update fk_term_out
+PNR_RUNS ?= gf32/fk_nbldpc $(GF64_UNITS:%=gf64/%) demod/fk_demod
+PNR_INPUTS := syn/config.mk syn/fk_nbldpc.sdc $(wildcard syn/*.tcl) tools/pnr.sh tools/pnr_check.sh \
+  tools/pnr_wiring.tcl
 pnr_variant = $(patsubst %/,%,$(dir $1))
 
 # gate-level test of the full netlist of each variant

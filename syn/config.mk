@@ -39,6 +39,15 @@ ifeq ($(DESIGN_NAME),fk_ingest)
   export MACRO_PLACE_HALO = 40 40
 endif
 
+# The reset synchronizer holds three registers, far too few to size a core by
+# utilization. Its die is the smallest that the power ring takes, a core of
+# 100 um with the 20 um margin around it.
+ifeq ($(DESIGN_NAME),fk_reset_sync)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 140 140
+  export CORE_AREA = 20 20 120 120
+endif
+
 # reset timing
 export PRE_FLOORPLAN_TCL = $(syn_dir)reset_untimed.tcl
 export PRE_CTS_TCL = $(syn_dir)reset_timed.tcl
