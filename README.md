@@ -130,7 +130,7 @@ sees the blocks through `sw/fk_nbldpc_regs.h` and `sw/fk_demod_regs.h`.
 | `make sim-event VARIANT=gf32` | The top-level tests `smoke`, `stall` and `errframes` with every bound checker in the event-driven simulator |
 | `make sim-event-dm` | The demodulator's output and control unit testbenches with their bound checkers in the event-driven simulator |
 | `make synth` | Synthesis and timing of both decoder builds and of the demodulator at 96 MHz, slow corner. It fails when a build's worst setup slack after repair leaves less than the 1 ns layout margin |
-| `make pnr` | Synthesis and layout of the reduced gf32 top, the gf64 input buffer, the gf64 VN lane and CN unit and the whole demodulator at the slow and fast corners, the equivalence check of each routed netlist, `make gls` on both builds and `make gls-dm` |
+| `make pnr` | Synthesis and layout of the reduced gf32 top, of each of the nine units of the reduced gf64 top one by one and of the whole demodulator at the slow and fast corners, the equivalence check of each routed netlist, `make gls` on both builds and `make gls-dm` |
 | `make gls VARIANT=gf32` | The test `smoke` on the synthesized full netlist in the event-driven simulator, started from X, with the check that the control outputs are known in and after reset |
 | `make gls-race` | A fall of `rst_n` swept across SHIFT and MULT writes on the synthesized sequencer registers, with slow-corner delays and timing checks, and the paths from `rst_n` to the code slot tables; not part of CI |
 | `make gls-dm` | The demodulator's top-level test `random` on its synthesized netlist in the same way, its beats, write responses and register reads compared with the model |
@@ -156,10 +156,28 @@ build is the variant with NB_MAX = 4. It keeps the field, Z, L, the stream
 widths, every pipeline stage and the logic of a lane, and has fewer VN lanes
 and CN unit inputs. The whole gf32 top is laid out at that size, which places
 every unit, the CN store with its SRAM macros among them. The reduced gf64
-top is 820 k cells, so its input buffer (`fk_ingest` with its 48 SRAM
-macros), its VN lane and its CN unit are laid out one by one. The full
-builds' timing is covered by `make synth`, whose estimate includes the wires
-and clock tree of the full size. The demodulator, at 159 k cells, is laid out whole from the
+top is 820 k cells, so each unit of its unit table (Microarchitecture,
+section Units) is laid out alone:
+
+| Unit | Module | Layout |
+| --- | --- | --- |
+| Reset | `fk_reset_sync` | Three registers on a fixed die of 140 x 140 um, the smallest that the power ring takes (a core of 100 um and 20 um to the edge) |
+| Sequencer | `fk_seq` | Whole |
+| Descriptor pipeline | `fk_desc_pipe` | Whole |
+| Ingest | `fk_ingest` | Whole, with its 48 SRAM macros, at 25 % utilization |
+| CN message store | `fk_cn_store` | Whole, with its 7 SRAM macros |
+| Variable-node lane | `fk_vn_lane` | One copy (LANE = 0) of the NB_MAX lanes |
+| Check node | `fk_cn_unit` | Whole |
+| LLR update | `fk_llr_update` | Whole, with the a posteriori banks in flops (647 k cells) |
+| Termination and output | `fk_term_out` | Whole |
+
+The C2V recovery is laid out inside the VN lane and the LLR update. The top
+adds only the wiring between the units. A unit takes the released reset at
+its `rst_n` port, which the port delays time like any other input. Only a
+design that holds the reset synchronizer (the gf32 and gf64 tops and the
+demodulator) has the false path on `rst_n`. The full builds' timing is
+covered by `make synth`, whose estimate includes the wires and clock tree of
+the full size. The demodulator, at 159 k cells, is laid out whole from the
 same configuration and constraints.
 
 ## Measured results
@@ -259,6 +277,33 @@ utilization on the release 1.0 RTL, overflowed in global routing on the
 release 1.1 RTL, and was laid out again at 25 %, the figure that
 `syn/config.mk` now gives it. The runs shared the machine with other jobs,
 so their run times are upper figures.
+
+The other six gf64 units were laid out on the decoder RTL of this tree with
+the targets of `make pnr` (`make build/pnr/gf64/fk_seq/summary.txt
+build/pnr/gf64/fk_seq/equiv/summary.txt` for the sequencer), two runs at a
+time beside other jobs. Five of them met every figure at both corners. The
+CN store met every figure that applies to it, but it has no register with a
+reset, so its sign-off report holds no recovery or removal path. The layout
+check takes that for a fault, and `make pnr` fails on it (see Known issues).
+Its equivalence check was run alone on the routed netlist. The layout check of these runs also
+counts the wiring faults of the router's own check of the final metal (opens,
+dead ends, rings and joints).
+
+| Figure (`make pnr`) | Reset synchronizer `fk_reset_sync` | Sequencer `fk_seq` | Descriptor pipeline `fk_desc_pipe` | CN store `fk_cn_store`, NB_MAX = 4 | LLR update `fk_llr_update`, NB_MAX = 4 | Termination and output `fk_term_out`, NB_MAX = 4 | Target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| Cells (registers), SRAM macros | 15 (3), none | 23.5 k (3.9 k), none | 1.5 k (528), none | 3.6 k (1), 7 x 2P 256x32 | 647 k (122 k), none | 69 k (6.7 k), none | |
+| Cell area, of which macros; die | 260 um²; 0.14 x 0.14 mm | 0.35 mm²; 0.79 x 0.79 mm | 0.037 mm²; 0.26 x 0.26 mm | 0.71 mm², 0.67 mm²; 1.15 x 1.15 mm | 10.78 mm²; 4.35 x 4.35 mm | 0.90 mm²; 1.25 x 1.25 mm | |
+| Unrouted nets, router violations, wiring faults | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 |
+| Worst setup slack, slow / fast | +2.96 / +3.64 ns | +2.71 / +3.55 ns | +5.81 / +6.67 ns | +0.57 / +4.75 ns | +0.46 / +2.55 ns | +2.49 / +3.90 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.53 / +0.21 ns | +0.28 / +0.15 ns | +0.19 / +0.13 ns | +0.35 / +0.42 ns | +0.18 / +0.19 ns | +0.14 / +0.18 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +6.87 / +0.63, +7.12 / +0.26 ns | +3.17 / +0.30, +5.58 / +0.37 ns | +7.11 / +0.63, +7.22 / +0.54 ns | none, as no register has a reset | +1.89 / +1.46, +5.21 / +0.80 ns | +3.35 / +1.52, +5.67 / +0.87 ns | 0 or more |
+| Equivalence of the routed netlist with its RTL | proved, 2 compare points | proved, 3,378 compare points | proved, 264 compare points | proved, 2,356 compare points, 7 macros at their pins | proved, 3,650 compare points, in 125 s and 5.8 GB | proved, 162 compare points | proved |
+| Flow run time, largest step's memory | 69 s, 0.4 GB | 105 s, 0.5 GB | 61 s, 0.4 GB | 1 minute, 0.4 GB | 14 minutes, 5.9 GB | 108 s, 0.8 GB | |
+
+The CN store's setup path runs from a macro's read data to its output port,
+the reset synchronizer's from `rst_n` to `ports_open`, and the LLR update's
+from its S8 descriptor input through the live-layer test to the write-back
+observation output, timed through both port delays.
 
 | Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | gf64 VN lane `fk_vn_lane` | gf64 CN unit `fk_cn_unit`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- | --- | --- |
@@ -425,8 +470,12 @@ Decoder:
   sequence counter still takes the input handshake into its carry chain
   (1.4 ns of slack before repair in a synthesis of the stream units alone).
 - Layout covers reduced builds and units only (four column blocks): the gf32
-  top, and the gf64 input buffer, VN lane and CN unit one by one. The full
-  builds are not laid out, and the reduced gf64 CN unit has 4 inputs where
+  top, and each unit of the gf64 top one by one. The full builds are not laid
+  out, the gf64 units are not laid out together, so the wires between them
+  are timed only by the port delays, and only the first of the VN lanes is
+  laid out. The other lanes differ from it in the lane enable bit and z*
+  symbol that they select and in the lane number of their recovery. The
+  reduced gf64 CN unit has 4 inputs where
   the full one has 16 (a layout of the 16-input unit met once outside
   `make pnr`, at 40 % utilization). The layout checks are the router's own. The PDK's DRC
   and LVS decks have not been run on the GDS.
@@ -439,7 +488,16 @@ Decoder:
   now laid out at 25 %.
 - Hold at the fast corner is +0.16 ns on the gf32 top (a CN unit register), +0.13 ns on the gf64 input buffer, +0.17 ns on the gf64 VN
   lane and +0.16 ns on the CN unit, positive but under the 0.2 ns that
-  repair aims for.
+  repair aims for. So is hold on the gf64 descriptor pipeline (+0.19 and
+  +0.13 ns), sequencer (+0.15 ns fast), LLR update (+0.18 and +0.19 ns) and
+  termination and output unit (+0.14 and +0.18 ns).
+- The gf64 CN store has no register with a reset (besides its seven SRAM
+  macros it holds one register, without one), so its sign-off report holds
+  no recovery or removal path. The layout check takes an empty section for a
+  fault and requires at least one recovery check, so `make pnr` fails on this
+  unit with "recovery at the slow corner not understood: no path", though
+  its layout met every other figure and its routed netlist was proved equal
+  to its RTL.
 - The equivalence check proves each routed netlist, but a gate changed deep
   in the CN unit of a copy of the gf32 netlist ended as no answer (exit 2)
   after 30 to 40 minutes, not as a difference with a trace.
