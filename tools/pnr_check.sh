@@ -77,12 +77,15 @@ done
 
 # worst slack of each check at each corner
 declare -A slack path
+no_reset_paths=()
 for corner in "${corners[@]}"; do
   for check in "${checks[@]}"; do
     body=$(section "$check $corner") || { fault "no $check section for the $corner corner"; continue; }
     if [[ $body =~ ^slack\ (-?[0-9.]+)\ ns\ from\ (.+)\ to\ (.+)$ ]]; then
       slack[$check.$corner]=${BASH_REMATCH[1]}
       path[$check.$corner]="${BASH_REMATCH[2]} to ${BASH_REMATCH[3]}"
+    elif [[ -z $body && ( $check == recovery || $check == removal ) ]]; then
+      no_reset_paths+=("$check.$corner")
     else
       fault "$check at the $corner corner not understood: ${body:-no path}"
     fi
@@ -100,6 +103,18 @@ if [[ $counts =~ ^tied\ ([0-9]+)\ checked\ ([0-9]+)\ from_port\ ([0-9]+)\ unchec
   async_unchecked=${BASH_REMATCH[4]}
 else
   fault "asynchronous pins not understood: $counts"
+fi
+# A recovery or removal section may be empty only in a design whose
+# asynchronous pins are all tied off, such as the CN store, whose registers
+# have no reset.
+if [[ ${#no_reset_paths[@]} -gt 0 ]]; then
+  if [[ ${async_checked:-1} -eq 0 && ${async_from_port:-1} -eq 0 && ${async_unchecked:-1} -eq 0 ]]; then
+    for key in "${no_reset_paths[@]}"; do
+      path[$key]="no path, every asynchronous pin tied off"
+    done
+  else
+    fault "empty sections (${no_reset_paths[*]}) in a design with asynchronous pins that are not tied off"
+  fi
 fi
 port_pins=$(sed -n 's/^from port //p' <<<"$pins" | awk '{ printf "%s%s from %s", sep, $2, $1; sep = ", " }')
 if [[ -n ${async_from_port:-} && $(grep -c '^from port ' <<<"$pins") -ne $async_from_port ]]; then
@@ -132,11 +147,12 @@ misses=()
 [[ ${#open_supplies[@]} -eq 0 ]] || misses+=("supply nets not connected: ${open_supplies[*]}")
 [[ $async_unchecked -eq 0 ]] ||
   misses+=("$async_unchecked asynchronous pins without a recovery check")
-[[ $async_checked -gt 0 ]] || misses+=("no recovery check at all")
+[[ $async_checked -gt 0 || ${#no_reset_paths[@]} -gt 0 ]] || misses+=("no recovery check at all")
 [[ $stray_port_pins -eq 0 ]] ||
   misses+=("$stray_port_pins asynchronous pins reached from a port only outside the reset synchronizer")
 # A slack printed as -0.000 is negative too.
 for key in "${!slack[@]}"; do
+  [[ -n ${slack[$key]} ]] || continue
   if [[ ${slack[$key]} == -* ]] || awk -v value="${slack[$key]}" 'BEGIN { exit !(value < 0) }'; then
     misses+=("${key%.*} at the ${key#*.} corner, slack ${slack[$key]} ns")
   fi
@@ -156,7 +172,11 @@ done
   echo "asynchronous pins: $async_checked with a recovery check, $async_unchecked without, $async_tied tied off, $async_from_port reached from a port only${port_pins:+ ($port_pins)}"
   for corner in "${corners[@]}"; do
     for check in "${checks[@]}"; do
-      echo "$check $corner: ${slack[$check.$corner]} ns, ${path[$check.$corner]}"
+      if [[ -n ${slack[$check.$corner]:-} ]]; then
+        echo "$check $corner: ${slack[$check.$corner]} ns, ${path[$check.$corner]}"
+      else
+        echo "$check $corner: ${path[$check.$corner]}"
+      fi
     done
   done
   echo "run time: $seconds s, peak memory of a step $peak GB"
