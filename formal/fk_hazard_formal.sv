@@ -24,6 +24,7 @@ module fk_hazard_formal
   logic seq_ingest_release_slot;
   frame_info_t seq_term_frame;
   layer_desc_t seq_pipe_desc_s0;
+  store_read_t seq_store_read_ahead;
   layer_desc_t pipe_all_desc_s1;
   layer_desc_t pipe_all_desc_s2;
   layer_desc_t pipe_all_desc_s4;
@@ -44,7 +45,8 @@ module fk_hazard_formal
       .seq_term_frame          (seq_term_frame),
       .frame_done              (frame_done),
       .tag_stopped             (tag_stopped),
-      .seq_pipe_desc_s0        (seq_pipe_desc_s0)
+      .seq_pipe_desc_s0        (seq_pipe_desc_s0),
+      .seq_store_read_ahead    (seq_store_read_ahead)
   );
 
   fk_desc_pipe u_pipe (

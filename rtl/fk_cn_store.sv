@@ -16,6 +16,10 @@ module fk_cn_store
 
   logic [CN_MSG_W-1:0] read_data_s0;
   logic [CN_MSG_W-1:0] read_data_s1;
+`ifndef SYNTHESIS
+  cn_row_t             read_row_s0;
+  cn_row_t             read_row_s1;
+`endif
 
   fk_ram_1r1w #(
       .WIDTH(CN_MSG_W),
@@ -34,6 +38,9 @@ module fk_cn_store
   // flop and not from the macro's access time.
   always_ff @(posedge clk) begin
     read_data_s1 <= read_data_s0;
+`ifndef SYNTHESIS
+    read_row_s1 <= read_row_s0;
+`endif
   end
 
   assign store_vn_msg_s1 = cn_msg_t'(read_data_s1);
@@ -48,6 +55,17 @@ module fk_cn_store
       seq_store_read_ahead.valid && cn_store_write_s7.valid
       && seq_store_read_ahead.cn_row == cn_store_write_s7.cn_row
       |=> !seq_store_desc_s0.valid || seq_store_desc_s0.iter == '0);
+
+  // row of the data in S1, tracked beside the macro's address latch
+  always_ff @(posedge clk) begin
+    if (seq_store_read_ahead.valid) begin
+      read_row_s0 <= seq_store_read_ahead.cn_row;
+    end
+  end
+
+  a_read_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(seq_store_desc_s0.valid) |-> read_row_s1 == $past(seq_store_desc_s0.cn_row));
 
   // the read made ahead is the row of the layer in S0
   a_read_ahead :
