@@ -261,8 +261,9 @@ which each is valid:
    * - ``seq_store_read_ahead``
      - ``store_read_t``
      - seq, store
-     - CN store read of the candidate that is in S0 in the next cycle, from
-       the candidate's next state. ``valid`` while a candidate is held.
+     - CN store read for the next cycle's candidate, from the candidate's
+       next state. ``valid`` whenever there is a candidate in the next cycle,
+       in a stall too. The read is used only if that candidate issues.
    * - ``pipe_all_desc_sK``
      - ``layer_desc_t``
      - pipe, all
