@@ -983,7 +983,9 @@ those fixes.
        path. The macro wrapper gates every read data bit with a registered
        range flag, so that an address past the end reads zero.
      - Minor
-     - Not fixed, listed. Two attempts were made and taken back. Sizing the
+     - Fixed by the CN store's read ahead (row 62), which puts a register
+       between the macros and the recovery. Two earlier attempts were taken
+       back. Sizing the
        CN store to its whole row address gave 1.040 ns on the full build,
        but a synthesis of the store alone showed the flag kept as a
        register loaded with a constant and the gate still on every bit, so
@@ -992,7 +994,9 @@ those fixes.
        gf64 the estimate then scheduled the macros' clock 0.83 ns late and
        the path ended at 0.710 ns.
      - ``make synth`` on each of the three states, on both builds, and the
-       unit synthesis of the CN store outside the make targets.
+       unit synthesis of the CN store outside the make targets. With the
+       read ahead, ``make synth`` leaves +1.031 ns (gf32) and +1.023 ns
+       (gf64) against the clock, on the VN lane's S2.
    * - 58
      - A never-written SHIFT entry that holds Z and is used at a block-row
        boundary where its column meets a pending write (gf32 slot 0 with
@@ -1099,3 +1103,33 @@ those fixes.
      - ``make test-demod`` and ``make test-demod-sweep`` (580 passed). The
        review's probes and testbench copies were run outside the make
        targets and are not part of the project.
+   * - 62
+     - The CN store's read ahead, by which the store registers its read data
+       at the end of S0 from a read made at the edge before, with the
+       candidate's next state as address. A review worked stalls, stops in
+       and after a stall, frames started at once, mid-frame resets and the
+       write-to-read spacing through the RTL, and ran a probe testbench of
+       the sequencer and the store against its own model of each layer's
+       read (8 gf32 and 4 gf64 seeds, 288,607 checked reads on gf32, 91,789
+       stall cycles, 628 stops, 48 resets): no wrong read. A used read comes
+       at least M - 8 edges after the write of its row. Planted faults on
+       copies (read from the current candidate, a stalled read one row
+       ahead, a wrong enable on the data register) failed ``stall``, and a
+       missing read in a stall changed no result. The data register's fault
+       escaped both assertions and ``smoke``, whose frames converge in
+       iteration 0. The unit synthesis of the sequencer puts the stop input
+       through ``issue`` into the read address as its worst path, +0.048 ns
+       with the layout margin held back. The signal table said the read is
+       valid only while a candidate is held.
+     - Minor
+     - An assertion now follows the row of the registered data beside the
+       macro's address latch and compares it with the S1 layer's row. The
+       signal table was mended, and the hazard proof's harness connects the
+       new output. The stop was not taken out of the read address: the
+       sequencer's layout meets with +2.7 ns of setup slack and the full
+       builds' synthesis does not list the path among its latest, so the
+       change was left for a later revision. It is a listed weakness.
+     - ``make test`` (31 of 31 on each build), ``make gls`` on both full
+       netlists, ``make synth`` and the hazard proof. The review's probes
+       and testbench copies were run outside the make targets and are not
+       part of the project.

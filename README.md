@@ -456,6 +456,12 @@ Decoder:
   (gf64) and 0.21 ns (demodulator). The tool spends slack past the margin on
   area, so these small figures are what it leaves, but a change elsewhere can
   move them either way.
+- The CN store's read ahead takes its address from the candidate's next
+  state, so the stop input and the scoreboard reach the store macros'
+  address pins through `issue`. The synthesis of the sequencer alone
+  (reduced gf64, `make build/pnr/gf64/fk_seq/synth/summary.txt`) gives that
+  path +0.048 ns with the layout margin held back. Advancing the address
+  without the stop would take it off the path but was not made.
 - Before the tool's repair the netlists miss by 2.08 ns (gf32, the input
   slots' first-touch read, whose one-hot select registers drive about 60
   loads each before repair) and 1.47 ns (gf64, the VN lane's S2). These are logic paths, not pure fan-out nets.
