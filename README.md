@@ -200,8 +200,11 @@ one cycle after its access phase, from registers that reset cannot reach,
 so that a reset at any instant leaves every entry old or new. After a
 received burst whose marker is still in the detector's sums, the
 demodulator now clears the detector's repetition sum, so that short bursts sent back to back are
-received. Each table says which figures were
-measured again on this tree.
+received. The CN store now registers its read data at the end of S0 from a
+read made one cycle ahead, so that `make synth` keeps its layout margin on
+gf64, and `make pnr` lays out every unit of the gf64 top. On this tree
+`make synth` and `make pnr` both passed on a clean clone. Each table
+says which figures were measured again on this tree.
 
 ### Decoder
 
@@ -271,58 +274,45 @@ ns (gf32) and +0.11 ns (gf64).
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
-without fill and decap cells. The gf32 top, which holds the code slot
-registers, and both gate-level runs below were made on the decoder RTL of
-this tree. The gf64 VN lane comes from the tree before the posted table
-write, whose change does not reach it, and the gf64 input buffer and CN
-unit, whose RTL Q' of 7 bits did not change either, from the `make pnr` run
-on release 1.1. The input buffer, which had routed at 30 %
-utilization on the release 1.0 RTL, overflowed in global routing on the
-release 1.1 RTL, and was laid out again at 25 %, the figure that
-`syn/config.mk` now gives it. The runs shared the machine with other jobs,
-so their run times are upper figures.
+without fill and decap cells. Every figure below comes from one `make -j2
+pnr` on a clean clone of this tree, beside other jobs, so its run times are
+upper figures. It laid out every block in 44 minutes and stopped on the LLR
+update's equivalence check, which the full disk left without an answer. A
+plain `make pnr` in the same clone, with space freed, then ran that check
+and the gate-level tests again and passed. The layout check also counts the
+faults of the router's own wiring check of the final metal (opens, dead
+ends, rings and joints). The CN store's registers have no reset, so its
+report has no recovery or removal path.
 
-The other six gf64 units were laid out on the decoder RTL of this tree with
-the targets of `make pnr` (`make build/pnr/gf64/fk_seq/summary.txt
-build/pnr/gf64/fk_seq/equiv/summary.txt` for the sequencer), two runs at a
-time beside other jobs. Five of them met every figure at both corners. The
-CN store met every figure that applies to it, but it has no register with a
-reset, so its sign-off report holds no recovery or removal path. The layout
-check takes that for a fault, and `make pnr` fails on it (see Known issues).
-Its equivalence check was run alone on the routed netlist. The layout check of these runs also
-counts the wiring faults of the router's own check of the final metal (opens,
-dead ends, rings and joints).
-
-| Figure (`make pnr`) | Reset synchronizer `fk_reset_sync` | Sequencer `fk_seq` | Descriptor pipeline `fk_desc_pipe` | CN store `fk_cn_store`, NB_MAX = 4 | LLR update `fk_llr_update`, NB_MAX = 4 | Termination and output `fk_term_out`, NB_MAX = 4 | Target |
+| Figure (`make pnr`) | gf32 top, NB_MAX = 4 | Reset synchronizer `fk_reset_sync` | Sequencer `fk_seq` | Descriptor pipeline `fk_desc_pipe` | Input buffer `fk_ingest`, NB_MAX = 4 | CN store `fk_cn_store`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| Cells (registers), SRAM macros | 15 (3), none | 23.5 k (3.9 k), none | 1.5 k (528), none | 3.6 k (1), 7 x 2P 256x32 | 647 k (122 k), none | 69 k (6.7 k), none | |
-| Cell area, of which macros; die | 260 um²; 0.14 x 0.14 mm | 0.35 mm²; 0.79 x 0.79 mm | 0.037 mm²; 0.26 x 0.26 mm | 0.71 mm², 0.67 mm²; 1.15 x 1.15 mm | 10.78 mm²; 4.35 x 4.35 mm | 0.90 mm²; 1.25 x 1.25 mm | |
+| Cells (registers), SRAM macros | 353 k (52 k), 4 x 2P 256x32 | 15 (3), none | 23.3 k (3.9 k), none | 1.5 k (528), none | 49 k (2.8 k), 48 x 1P 64x64 | 3.8 k (201), 7 x 2P 256x32 | |
+| Cell area, of which macros; die | 5.56 mm², 0.39 mm²; 3.15 x 3.15 mm | 260 um²; 0.14 x 0.14 mm | 0.35 mm²; 0.79 x 0.79 mm | 0.037 mm²; 0.26 x 0.26 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.71 mm², 0.67 mm²; 1.16 x 1.16 mm | |
 | Unrouted nets, router violations, wiring faults | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 |
-| Worst setup slack, slow / fast | +2.96 / +3.64 ns | +2.71 / +3.55 ns | +5.81 / +6.67 ns | +0.57 / +4.75 ns | +0.46 / +2.55 ns | +2.49 / +3.90 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.53 / +0.21 ns | +0.28 / +0.15 ns | +0.19 / +0.13 ns | +0.35 / +0.42 ns | +0.18 / +0.19 ns | +0.14 / +0.18 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +6.87 / +0.63, +7.12 / +0.26 ns | +3.17 / +0.30, +5.58 / +0.37 ns | +7.11 / +0.63, +7.22 / +0.54 ns | none, as no register has a reset | +1.89 / +1.46, +5.21 / +0.80 ns | +3.35 / +1.52, +5.67 / +0.87 ns | 0 or more |
-| Equivalence of the routed netlist with its RTL | proved, 2 compare points | proved, 3,378 compare points | proved, 264 compare points | proved, 2,356 compare points, 7 macros at their pins | proved, 3,650 compare points, in 125 s and 5.8 GB | proved, 162 compare points | proved |
-| Flow run time, largest step's memory | 69 s, 0.4 GB | 105 s, 0.5 GB | 61 s, 0.4 GB | 1 minute, 0.4 GB | 14 minutes, 5.9 GB | 108 s, 0.8 GB | |
+| Worst setup slack, slow / fast | +1.73 / +3.43 ns | +2.96 / +3.65 ns | +2.67 / +3.54 ns | +5.81 / +6.67 ns | +0.77 / +2.74 ns | +4.56 / +6.38 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.24 / +0.13 ns | +0.53 / +0.22 ns | +0.28 / +0.16 ns | +0.20 / +0.13 ns | +0.29 / +0.13 ns | +0.18 / +0.29 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +4.30 / +0.88, +7.87 / +0.37 ns | +6.87 / +0.64, +7.12 / +0.26 ns | +5.05 / +0.92, +6.38 / +0.64 ns | +7.11 / +0.63, +7.23 / +0.55 ns | +1.58 / +1.23, +5.00 / +0.70 ns | no path | 0 or more |
+| Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, in 113 s and 5.3 GB | proved, 2 compare points | proved, 3,387 compare points | proved, 264 compare points | proved, 15,160 compare points, 48 macros at their pins | proved, 2,356 compare points, 7 macros at their pins | proved |
+| Flow run time, largest step's memory | 8 minutes, 3.1 GB | 37 s, 0.4 GB | 63 s, 0.5 GB | 42 s, 0.4 GB | 9 minutes, 1.8 GB | 140 s, 0.4 GB | |
 
-The CN store's setup path runs from a macro's read data to its output port,
-the reset synchronizer's from `rst_n` to `ports_open`, and the LLR update's
-from its S8 descriptor input through the live-layer test to the write-back
-observation output, timed through both port delays.
-
-| Figure (`make pnr`) | gf32 top, NB_MAX = 4 | gf64 input buffer `fk_ingest`, NB_MAX = 4 | gf64 VN lane `fk_vn_lane` | gf64 CN unit `fk_cn_unit`, NB_MAX = 4 | Target |
+| Figure (`make pnr`) | VN lane `fk_vn_lane` | CN unit `fk_cn_unit`, NB_MAX = 4 | LLR update `fk_llr_update`, NB_MAX = 4 | Termination and output `fk_term_out`, NB_MAX = 4 | Target |
 | --- | --- | --- | --- | --- | --- |
-| Cells (registers), SRAM macros | 352 k (52 k), 4 x 2P 256x32 | 49 k (2.8 k), 48 x 1P 64x64 | 31 k (1.75 k), none | 64 k (3.5 k), none | |
-| Cell area, of which macros; die | 5.58 mm², 0.39 mm²; 3.14 x 3.14 mm | 2.97 mm², 2.42 mm²; 3.34 x 3.34 mm | 0.35 mm²; 0.80 x 0.80 mm | 0.76 mm²; 1.19 x 1.19 mm | |
-| Unrouted nets, router violations | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
-| Worst setup slack, slow / fast | +1.35 / +3.84 ns | +0.77 / +2.74 ns | +1.71 / +5.03 ns | +2.20 / +3.44 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.34 / +0.16 ns | +0.29 / +0.13 ns | +0.34 / +0.17 ns | +0.32 / +0.16 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +4.05 / +0.97, +7.78 / +0.40 ns | +1.58 / +1.23, +5.00 / +0.70 ns | +7.43 / +0.33, +7.37 / +0.41 ns | +7.35 / +0.41, +7.35 / +0.43 ns | 0 or more |
-| Equivalence of the routed netlist with its RTL | proved, 1,398 compare points, in 88 s and 4.4 GB | proved, 15,160 compare points, 48 macros at their pins | proved, 838 compare points | proved, 234 compare points | proved |
-| Flow run time, largest step's memory | 5 minutes, 3.1 GB | 14 minutes, 1.6 GB | 3 minutes, 0.5 GB | 6 minutes, 0.7 GB | |
+| Cells (registers), SRAM macros | 31 k (1.75 k), none | 64 k (3.5 k), none | 647 k (122 k), none | 69 k (6.7 k), none | |
+| Cell area; die | 0.35 mm²; 0.80 x 0.80 mm | 0.76 mm²; 1.19 x 1.19 mm | 10.78 mm²; 4.35 x 4.35 mm | 0.90 mm²; 1.25 x 1.25 mm | |
+| Unrouted nets, router violations, wiring faults | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 | 0, 0, 0 |
+| Worst setup slack, slow / fast | +1.71 / +5.03 ns | +2.20 / +3.44 ns | +0.47 / +2.55 ns | +2.50 / +3.91 ns | 0 or more |
+| Worst hold slack, slow / fast | +0.34 / +0.17 ns | +0.32 / +0.16 ns | +0.18 / +0.20 ns | +0.15 / +0.19 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +7.43 / +0.33, +7.37 / +0.41 ns | +7.35 / +0.41, +7.35 / +0.43 ns | +1.89 / +1.47, +5.22 / +0.80 ns | +3.35 / +1.53, +5.67 / +0.88 ns | 0 or more |
+| Equivalence of the routed netlist with its RTL | proved, 838 compare points | proved, 234 compare points | proved, 3,650 compare points, in 286 s and 6.2 GB | proved, 162 compare points | proved |
+| Flow run time, largest step's memory | 151 s, 0.5 GB | 268 s, 0.7 GB | 17 minutes, 5.9 GB | 101 s, 0.8 GB | |
 
-| Figure (`make gls`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.21 M cells) | gf64, full netlist (3.08 M cells) | Target |
+The reset synchronizer's setup path runs from `rst_n` to `ports_open`, and
+the LLR update's from its S8 descriptor input through the live-layer test to
+the write-back observation output, both timed through the port delays.
+
+| Figure (`make gls` within `make pnr`, SEED = 11, decoder RTL of this tree) | gf32, full netlist (2.19 M cells) | gf64, full netlist (3.07 M cells) | Target |
 | --- | --- | --- | --- |
-| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles; compile 20 s in 4.5 GB, run 27 s with the compile in 3.4 GB, on a loaded machine | passed, 7,256 cycles; compile 24 s in 6.3 GB, run 46 s with the compile in 5.3 GB, on a loaded machine | one top-level test |
+| Test `smoke` on the synthesized netlist, started from X | passed, 3,818 cycles; compile 22 s in 4.4 GB, run 37 s with the compile in 3.4 GB, on a loaded machine | passed, 7,256 cycles; compile 29 s in 6.3 GB, run 61 s with the compile in 4.4 GB, on a loaded machine | one top-level test |
 | Control outputs known from the first clock edge to the first handshake | 5 edges in reset and 4 after release, all known | 5 edges in reset and 4 after release, all known | all known |
 
 | Figure (`make gls-race`, SEED = 11, gf32 sequencer registers, RTL of this tree) | Result | Target |
@@ -382,13 +372,13 @@ the mutant builds, and the mutant step set the run's length.
 | --- | --- | --- |
 | Cells (registers), SRAM macros | 179 k (19.0 k), 20 x 2P 256x32 | |
 | Cell area, of which macros; die | 4.33 mm², 1.93 mm²; 2.80 x 2.80 mm | |
-| Unrouted nets, router violations | 0, 0 | 0, 0 |
+| Unrouted nets, router violations, wiring faults | 0, 0, 0 | 0, 0, 0 |
 | Worst setup slack, slow / fast | +1.99 / +5.19 ns | 0 or more |
 | Worst hold slack, slow / fast | +0.17 / +0.12 ns | 0 or more |
 | Worst recovery / removal slack of the reset tree, slow / fast | +2.56 / +1.09, +7.16 / +0.44 ns | 0 or more |
 | Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 63,948 compare points, 20 macros at their pins | proved |
-| Flow run time, largest step's memory | 4 minutes on a loaded machine, 1.6 GB; the two equivalence steps 67 s and 6 s on 8 threads | |
-| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 76 s with a 1 s compile, 0.5 GB; 1,953 beats compared | one top-level test |
+| Flow run time, largest step's memory | 5 minutes on a loaded machine, 1.6 GB; the second equivalence step 7 s on 8 threads | |
+| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 82 s with a 2 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
 | Control outputs known from the first clock edge to the first handshake (`make gls-dm`) | 4 edges in reset and 7 after release, all known | all known |
 
 Every figure of the demodulator above was measured on the RTL and model of
@@ -401,9 +391,8 @@ model's sixteen follow-on runs of the algorithm chapter were run again with
 `--acquire 1` and gave the same output as before the clear, because the
 stronger burst's 32 symbols leave the sum uncleared. The chain FER of seeds
 64 to 67 comes from the chain mode before the clear. The demodulator was
-laid out again for this tree with the demodulator's targets of `make pnr`,
-its two equivalence steps and `make gls-dm`. The decoder's layouts were not
-run again, because its RTL is unchanged.
+laid out again for this tree by the `make pnr` run of the decoder's tables
+above, with its two equivalence steps and `make gls-dm`.
 Its layout synthesizes the decision and output units with their borders kept
 (1.8 % more cells than the flat build of `make synth`), so that the
 equivalence check can decide their products.
@@ -474,6 +463,11 @@ Decoder:
   beat must be refused while its frame cannot start. The ingest's own
   sequence counter still takes the input handshake into its carry chain
   (1.4 ns of slack before repair in a synthesis of the stream units alone).
+- `make pnr` leaves about 35 GB under `build/pnr` (15 GB for the gf64 LLR
+  update alone), and the equivalence check of the LLR update searches on
+  disk. In a first run of this tree the disk filled, and that check ended
+  with no answer, which fails the target. It proved the unit once the space
+  was freed.
 - Layout covers reduced builds and units only (four column blocks): the gf32
   top, and each unit of the gf64 top one by one. The full builds are not laid
   out, the gf64 units are not laid out together, so the wires between them
@@ -491,18 +485,13 @@ Decoder:
   30 % utilization it routed on the release 1.0 RTL and overflowed near its
   ports on this tree, whose code slots are three bits wider a slot, so it is
   now laid out at 25 %.
-- Hold at the fast corner is +0.16 ns on the gf32 top (a CN unit register), +0.13 ns on the gf64 input buffer, +0.17 ns on the gf64 VN
-  lane and +0.16 ns on the CN unit, positive but under the 0.2 ns that
-  repair aims for. So is hold on the gf64 descriptor pipeline (+0.19 and
-  +0.13 ns), sequencer (+0.15 ns fast), LLR update (+0.18 and +0.19 ns) and
-  termination and output unit (+0.14 and +0.18 ns).
-- The gf64 CN store has no register with a reset (besides its seven SRAM
-  macros it holds one register, without one), so its sign-off report holds
-  no recovery or removal path. The layout check takes an empty section for a
-  fault and requires at least one recovery check, so `make pnr` fails on this
-  unit with "recovery at the slow corner not understood: no path", though
-  its layout met every other figure and its routed netlist was proved equal
-  to its RTL.
+- Hold is positive but under the 0.2 ns that repair aims for at the fast
+  corner on the gf32 top (+0.128 ns) and on the gf64 sequencer (+0.155 ns),
+  descriptor pipeline (+0.130 ns), input buffer (+0.127 ns), VN lane
+  (+0.166 ns), CN unit (+0.162 ns), LLR update (+0.196 ns) and termination
+  and output unit (+0.185 ns), and at the slow corner on the gf64 descriptor
+  pipeline (+0.196 ns), CN store (+0.177 ns), LLR update (+0.181 ns) and
+  termination and output unit (+0.149 ns).
 - The equivalence check proves each routed netlist, but a gate changed deep
   in the CN unit of a copy of the gf32 netlist ended as no answer (exit 2)
   after 30 to 40 minutes, not as a difference with a trace.
