@@ -150,10 +150,9 @@ misses=()
 [[ $async_checked -gt 0 || ${#no_reset_paths[@]} -gt 0 ]] || misses+=("no recovery check at all")
 [[ $stray_port_pins -eq 0 ]] ||
   misses+=("$stray_port_pins asynchronous pins reached from a port only outside the reset synchronizer")
-# A slack printed as -0.000 is negative too.
+# The sign decides, so a slack printed as -0.000 is negative too.
 for key in "${!slack[@]}"; do
-  [[ -n ${slack[$key]} ]] || continue
-  if [[ ${slack[$key]} == -* ]] || awk -v value="${slack[$key]}" 'BEGIN { exit !(value < 0) }'; then
+  if [[ ${slack[$key]} == -* ]]; then
     misses+=("${key%.*} at the ${key#*.} corner, slack ${slack[$key]} ns")
   fi
 done
