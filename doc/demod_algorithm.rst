@@ -151,10 +151,11 @@ repetitions at the same sample phase is ::
     S_n = sum over j = 0 to K_det - 1 of Dq_(n - 128 j)
 
 and is kept as S_n = S_(n-128) + Dq_n - Dq_(n - 128 K_det), which is exact
-because every term is an integer. After some bursts the sum is cleared (see
-Burst sequence). It then takes only the products Dq_m with m after the end
-of the burst, and S_(n-128) and Dq_(n - 128 K_det) count as zero where their
-sample is not after it. The energy covers the same K_det
+because every term is an integer. After a received burst the sum is cleared
+(see Burst sequence). It then takes only the products Dq_m with m > n_e +
+254, both of whose correlation windows lie after the burst's end n_e, and
+Dq_n, S_(n-128) and Dq_(n - 128 K_det) count as zero where their sample is
+not past n_e + 254. The energy covers the same K_det
 repetitions::
 
     E_n = sum over k = 0 to 64 K_det - 1 of |y_(n - 2 k)|^2
@@ -170,7 +171,7 @@ of n::
     m = 128 (floor(n / 128) - 4) + (n mod 2)
     H_n = max(E_n, E_m),  E_m = 0 for m < 0
 
-After a burst that does not clear the sum (see Burst sequence), the sum
+After an end that does not clear the sum (see Burst sequence), the sum
 keeps its last products for 128 (K_det + 1) samples while the energy loses the same repetitions. Once two or three of
 them are left, the sum has the spread of a sum of that many terms rather than
 K_det, and with E_n alone a strong burst followed by weaker input was
@@ -494,37 +495,51 @@ runs one more repetition, which is despread by p as in MARKER and gives no
 beat, and stops at its last chip.
 
 Clearing the sum after a burst. Let n_e be the filtered sample that
-completed the chip at which the chip path stopped, and M the number of
-repetitions that it ran after the marker, which is N, or 2 when N is 1. The
-sum S then holds products of the burst's last K_det + 1 repetitions. When
-M <= K_det these include products of a marker repetition, which are
-full-size terms at the burst's own carrier offset. They would cross the
-threshold about one repetition into a preamble that follows at once and pull
-theta toward the old offset, and the residual rotation would then move the
-marker test to a wrong repetition. After a received burst with M <= K_det
-the sum is cleared at n_e: from n_e + 1 on ::
+completed the chip at which the chip path stopped after a received burst.
+Product Dq_m pairs the correlation window of C_m, filtered samples m - 126
+to m, with that of C_(m-128), samples m - 254 to m - 128. Every product with
+m <= n_e + 254 thus takes at least one sample at or before n_e. When the next
+burst's preamble starts at once, such products pair its first repetition with
+the ended burst's last one and carry the angle of neither burst, and the sum
+still holds the ended burst's own products, those of its marker among them
+when M <= K_det, M being the repetitions run after the marker (N, or 2 when
+N is 1). At a small K_det one or two of these cross the threshold and give a
+wrong theta, and the burst fails the signal test, or the residual rotation
+moves its marker test to a wrong repetition. The sum is therefore cleared at
+n_e: from n_e + 1 on ::
 
-    S_n = sum over j = 0 to K_det - 1 with n - 128 j > n_e of Dq_(n - 128 j)
+    S_n = sum over j = 0 to K_det - 1 with n - 128 j > n_e + 254 of Dq_(n - 128 j)
 
-A product Dq_m with m > n_e takes its earlier window from samples after
-n_e - 254, which lie in the burst's last two repetitions, both after the
-marker because M >= 2. The marker reaches the cleared sum only through the
-tails of the chip pulse. The energy and the held energy run on. Crossings
-count from n_e + 1, so a preamble that follows at once is crossed once its
-own products in the sum reach the threshold, as a preamble that follows
-noise is. In the first repetition after n_e the earlier window of each
-product still lies in the ended burst, so these products carry the angle of
-neither burst. From the second repetition on they are the new preamble's
-own. A crossing by preamble repetition
-R - P - K_a - 2 puts the marker after the last ESTIMATE repetition, which
-the rule R >= K_det + P + K_a + 10 leaves room for. When the payload ended at
-a wrong place inside the next burst's preamble, clearing drops the
-products of that preamble gathered so far, and the burst is crossed once
-they have refilled the sum. After a burst with M > K_det the sum holds no
-product of a marker repetition and is not cleared, so a preamble that the
-sums already hold is crossed at once. The end of a false detection does not
-clear the sum either, so that a preamble on which the detection was made
-too early is crossed again as soon as it can be.
+which is zero up to n_e + 254. The energy and the held energy run on, and
+crossings count from n_e + 1. A preamble that follows at once is crossed
+once its own products reach the threshold, as a preamble that follows noise
+is, the first of them that of its second repetition with its first, at
+about n_e + 256. A crossing by preamble repetition R - P - K_a - 2 puts the
+marker after the last ESTIMATE repetition, which the rule
+R >= K_det + P + K_a + 10 leaves room for.
+
+Preamble at the end. A burst detected too late for its own marker can take
+its payload in the next burst's preamble and end there, at a place that its
+timing does not tell from a right end. The samples before n_e then hold the
+next preamble, and its products belong in the sum. The sum is not cleared
+when, for some m with n_e - 128 < m <= n_e, ::
+
+    16 K_det (Re(Cq_m)^2 + Im(Cq_m)^2) > E_m  and
+    16 K_det (Re(Cq_(m-128))^2 + Im(Cq_(m-128))^2) > E_m
+
+that is, when both correlations of a product of the last repetition before
+the end are more than half as large as those of a preamble at the energy
+E_m. For a noiseless preamble of chip amplitude a at the right phase, C is
+64 a, Cq about 4 a and E about 64 K_det a^2, so 16 K_det abs(Cq)^2 is 4 E.
+A payload repetition correlates with p to a fraction of that at any phase,
+so a product of a right end that pairs a payload repetition with anything
+stays below the test. When N is 1 the chip path's last repetition can
+already be the next preamble's first, but its product pairs it with payload
+symbol 0. The test and E are taken at every sample, in every state. The
+preamble is then crossed as soon as its products in the sum reach the
+threshold, as it is when no burst ended in it. The end of a false detection
+does not clear the sum either, so that a preamble on which the detection was
+made too early is crossed again as soon as it can be.
 
 Metrics
 -------

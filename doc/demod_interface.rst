@@ -176,16 +176,20 @@ status registers are loaded then. The block leaves the burst at the last chip
 of symbol N - 1, or when N is 1 at the last chip of the repetition after
 symbol 0, and BURSTS counts it. The threshold is tested again from the
 filtered sample after the one that completed that last chip. After a
-received burst whose marker is still in the detector's sums, that is with
-M <= K_det, where M is N, or 2 when N is 1, the detector's sum is cleared at
-the sample that completed that last chip, so that it holds only products of
-later samples. In every state but PAYLOAD the block emits nothing.
+received burst the detector's sum is cleared at the sample n_e that
+completed that last chip: from then on it takes only products whose two
+correlation windows lie after n_e, the first of them at n_e + 255. The sum is
+kept instead when a product of the last repetition before the end shows both
+of its correlations at the size of a preamble, because the burst then ended
+inside the preamble of the next (see the algorithm chapter, Burst sequence).
+In every state but PAYLOAD the block emits nothing.
 
 A preamble that starts directly after the previous burst's last chip is
-received, because the detector runs on every sample in every state. After a
-burst whose sum was cleared it is detected once its own products in the sum
-reach the threshold, as after noise. A preamble that arrives while the block
-is busy with a burst is not acted on.
+received, whatever DET_REPS, PULL_REPS, AMP_REPS and BURST_SYMS, because the
+detector runs on every sample in every state. It is detected once its own
+products in the cleared sum reach the threshold, as after noise, at the end
+of its second repetition at the earliest. A preamble that arrives while the block is busy with a
+burst is not acted on.
 
 A burst returns to IDLE instead of SEARCH when CTRL.ENABLE is clear at its
 end.

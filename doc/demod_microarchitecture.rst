@@ -211,20 +211,30 @@ index, taken modulo 2^16 as a signed value, is positive. The first such
 sample arms the detector, which then stays armed until the control leaves
 SEARCH, so the wrap of the sample numbers never stops a search.
 
-At the end of a received burst with M <= K_det, where M is the sampled
-BURST_SYMS, or 2 when that is 1, and K_det the value that the control
-latched at the restart, the control raises ``ctrl_detect_sum_clear`` for one
-cycle. The burst ends on the strobe of its last chip in cycle 10, and the
-control registers the pulse from it, so the pulse comes in the cycle in which
-the filtered sample n_e that completed that chip is in cycle 11 of the
-detector, and any later sample is in cycle 10 or before. The detector counts
-the samples that pass cycle 11 after n_e in a counter that the pulse sets to
-zero and that saturates at 2,048. Reset and a restart set it to 2,048, where
-no clear is in force. While the count is below 128 the sum read from the
-phase memory enters the repetition sum as zero, and while it is below
-128 K_det the leaving product does, which gives the algorithm chapter's sum
-after n_e exactly. Sample n_e itself takes the count before the pulse. The
-memories, the correlation words and the energies are not touched.
+At the end of every received burst the control raises
+``ctrl_detect_received_end`` for one cycle. The burst ends on the strobe of
+its last chip in cycle 10, and the control registers the pulse from it, so
+the pulse comes in the cycle in which the filtered sample n_e that completed
+that chip is in cycle 11 of the detector, and any later sample is in cycle 10
+or before.
+
+The detector decides there whether to clear. In cycle 10 it squares cq and
+the cq of one repetition earlier, each with two 12 x 12 multipliers, and in
+cycle 11 it compares 16 K_det times each square with the energy of the
+sample; a sample whose two products both exceed it is aligned. A counter of
+the samples that have passed cycle 11 since the last aligned one saturates at
+127. At the pulse the last 128 samples up to n_e held an aligned one when the
+flag of n_e itself is set or the counter is below 127, and then the sum is
+kept. Otherwise the detector counts the samples that pass cycle 11 after n_e
+in a second counter, which the pulse sets to zero and which saturates at
+254 + 128 x 15 = 2,174. Reset and a restart set both counters to their
+saturation values. While the count is below 254 the new product enters the
+repetition sum as zero, while it is below 382 the sum read from the phase
+memory does, and while it is below 254 + 128 K_det the leaving product does,
+which gives the algorithm chapter's sum after n_e exactly. Sample n_e itself
+takes the count before the pulse. The three flags are registered from the
+next count, so the adder of cycle 11 waits on no compare. The memories, the
+correlation words and the energies are not touched.
 
 The first crossing in SEARCH, at sample k_0, is the detection. It opens a peak
 window of 128 samples, the crossing sample included, which keeps the first
@@ -555,13 +565,14 @@ change only between bursts or on an APB write.
      - ctrl, detect
      - Crossings count in SEARCH, for samples after the resume index. The
        index is 0xFFFF after reset and after a restart.
-   * - ``ctrl_detect_sum_clear``
+   * - ``ctrl_detect_received_end``
      - logic
      - ctrl, detect
-     - One-cycle pulse after the end of a received burst with M <= K_det,
-       in the cycle in which the sample that ended it is in the detector's
-       cycle 11. The repetition sum holds no product of that sample or an
-       earlier one from the next sample on.
+     - One-cycle pulse after the end of a received burst, in the cycle in
+       which the sample that ended it is in the detector's cycle 11. Unless
+       the last repetition up to that sample held an aligned product, the
+       repetition sum takes no product with a window at or before it from
+       the next sample on.
    * - ``ctrl_detect_det_reps``, ``ctrl_detect_thresh``
      - ``logic [REPS_W-1:0]``, ``logic [THRESH_W-1:0]``
      - ctrl, detect

@@ -17,6 +17,8 @@
 #define FREQ_MAX ((1 << 17) - 1)
 #define START_OFFSET 258
 #define HELD_BLOCKS 5
+/* a product whose two windows lie after the end is 2 x 128 - 2 samples past it */
+#define CLEAR_GAP (2 * PHASES - 2)
 #define CORDIC_GUARD 4
 
 static const int mf_taps[FK_DM_MF_HALF + 1] = {127, 70, -10, -16, 7, 3, -3, 1};
@@ -65,7 +67,8 @@ struct fk_dm {
   int peak_active;
   int64_t cross;
   int64_t search_from;
-  int64_t sum_end; /* the sum holds no product of this sample or an earlier one */
+  int64_t sum_end;      /* the sum holds no product of this sample or an earlier one */
+  int64_t last_aligned; /* the latest sample whose two correlations both look like a preamble */
   int64_t peak;
   int64_t peak_power;
   int64_t peak_before;
@@ -255,6 +258,7 @@ void fk_dm_restart(fk_dm_t *dm, const fk_dm_config_t *cfg) {
   dm->state = FK_DM_SEARCH;
   dm->n = -1;
   dm->sum_end = INT64_MIN / 2;
+  dm->last_aligned = INT64_MIN / 2;
 }
 
 fk_dm_t *fk_dm_new(const fk_dm_config_t *cfg) {
@@ -320,15 +324,16 @@ static void detector(fk_dm_t *dm) {
   int64_t d_im = cq_im * old_re - cq_re * old_im;
   int64_t dq_re = asr(d_re + 8, 4);
   int64_t dq_im = asr(d_im + 8, 4);
-  /* after the sum is cleared, the sum one repetition back and the leaving product count
-     only where their sample is after the end */
+  /* after the sum is cleared, the new product, the sum one repetition back and the leaving
+     product count only where their sample is past the cleared span */
   int64_t since_end = n - dm->sum_end;
   int64_t span = (int64_t)PHASES * dm->regs.det_reps;
   int64_t gone = (n - span) & (D_RING - 1);
+  int take = since_end > 0;
   int keep = since_end > PHASES;
   int leave = since_end > span;
-  dm->s_re[phase] = (keep ? dm->s_re[phase] : 0) + dq_re - (leave ? dm->dq_re[gone] : 0);
-  dm->s_im[phase] = (keep ? dm->s_im[phase] : 0) + dq_im - (leave ? dm->dq_im[gone] : 0);
+  dm->s_re[phase] = (keep ? dm->s_re[phase] : 0) + (take ? dq_re : 0) - (leave ? dm->dq_re[gone] : 0);
+  dm->s_im[phase] = (keep ? dm->s_im[phase] : 0) + (take ? dq_im : 0) - (leave ? dm->dq_im[gone] : 0);
   dm->dq_re[n & (D_RING - 1)] = dq_re;
   dm->dq_im[n & (D_RING - 1)] = dq_im;
 
@@ -336,6 +341,14 @@ static void detector(fk_dm_t *dm) {
   int64_t yr = y_at(dm, n, 0), yi = y_at(dm, n, 1);
   int64_t orr = y_at(dm, n - span, 0), oi = y_at(dm, n - span, 1);
   dm->energy[n & 1] += yr * yr + yi * yi - orr * orr - oi * oi;
+
+  /* both correlations of the product at least half a preamble's at this energy */
+  int64_t scale = (int64_t)16 * dm->regs.det_reps;
+  int64_t new_square = (int64_t)cq_re * cq_re + (int64_t)cq_im * cq_im;
+  int64_t old_square = old_re * old_re + old_im * old_im;
+  if (scale * new_square > dm->energy[n & 1] && scale * old_square > dm->energy[n & 1]) {
+    dm->last_aligned = n;
+  }
 
   fk_dm_detect_t *det = &dm->det;
   det->sample = n;
@@ -363,13 +376,14 @@ static void detector(fk_dm_t *dm) {
   det->crossed = n >= (int64_t)PHASES * (dm->regs.det_reps + 1) && power > level * level;
 }
 
-/* the detector's sums still hold a received burst's last K_det + 1 repetitions, so after a
-   burst whose marker is among them the sum is cleared at its end */
+/* After a received burst the sum takes only products whose two windows lie after its end,
+   unless the last repetition before the end holds a preamble: then the end came inside the
+   next burst's preamble, and its products stay. */
 static void resume_search(fk_dm_t *dm, int received) {
-  int after_marker = dm->cfg.burst_syms == 1 ? 2 : dm->cfg.burst_syms;
-  int clear_sum = received && after_marker <= dm->regs.det_reps;
+  int preamble_before = dm->n - dm->last_aligned < PHASES;
+  int clear_sum = received && !preamble_before;
   dm->search_from = dm->n + 1;
-  if (clear_sum) dm->sum_end = dm->n;
+  if (clear_sum) dm->sum_end = dm->n + CLEAR_GAP;
   dm->burst.search_from = dm->search_from;
   dm->burst.sum_clear = clear_sum;
 }

@@ -40,7 +40,7 @@ module fk_demod
   logic [THRESH_W-1:0] ctrl_detect_thresh;
   logic ctrl_detect_search;
   sample_index_t ctrl_detect_resume_index;
-  logic ctrl_detect_sum_clear;
+  logic ctrl_detect_received_end;
   dm_timing_start_t ctrl_timing_start;
   logic ctrl_timing_ending;
   dm_symbol_info_t ctrl_corr_symbol;
@@ -117,7 +117,7 @@ module fk_demod
       .ctrl_detect_thresh      (ctrl_detect_thresh),
       .ctrl_detect_search      (ctrl_detect_search),
       .ctrl_detect_resume_index(ctrl_detect_resume_index),
-      .ctrl_detect_sum_clear   (ctrl_detect_sum_clear),
+      .ctrl_detect_received_end(ctrl_detect_received_end),
       .ctrl_timing_start       (ctrl_timing_start),
       .ctrl_timing_ending      (ctrl_timing_ending),
       .ctrl_corr_symbol        (ctrl_corr_symbol),
@@ -148,7 +148,7 @@ module fk_demod
       .ctrl_detect_thresh      (ctrl_detect_thresh),
       .ctrl_detect_search      (ctrl_detect_search),
       .ctrl_detect_resume_index(ctrl_detect_resume_index),
-      .ctrl_detect_sum_clear   (ctrl_detect_sum_clear),
+      .ctrl_detect_received_end(ctrl_detect_received_end),
       .front_all_sample_s5     (front_all_sample_s5),
       .detect_corr_s8          (detect_corr_s8),
       .detect_energy_s9        (detect_energy_s9),

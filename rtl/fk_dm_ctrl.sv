@@ -27,7 +27,7 @@ module fk_dm_ctrl
     output logic             [  THRESH_W-1:0] ctrl_detect_thresh,
     output logic                              ctrl_detect_search,
     output sample_index_t                     ctrl_detect_resume_index,
-    output logic                              ctrl_detect_sum_clear,
+    output logic                              ctrl_detect_received_end,
     output dm_timing_start_t                  ctrl_timing_start,
     output logic                              ctrl_timing_ending,
     output dm_symbol_info_t                   ctrl_corr_symbol,
@@ -39,7 +39,6 @@ module fk_dm_ctrl
 
   localparam int unsigned REP_W = PRE_REPS_W + 1;
   localparam sample_index_t RESUME_ANY = '1;
-  localparam int unsigned MARKER_REPS_W = (BURST_SYMS_W > REPS_W ? BURST_SYMS_W : REPS_W) + 1;
 
   typedef logic [REP_W-1:0] rep_t;
 
@@ -62,7 +61,7 @@ module fk_dm_ctrl
   logic false_end_q;
   dm_end_e end_cause_q;
   sample_index_t resume_index_q;
-  logic sum_clear_q;
+  logic received_end_q;
   dm_timing_start_t timing_start_q;
   dm_symbol_info_t closing_info_q;
   dm_symbol_info_t current_info;
@@ -87,7 +86,6 @@ module fk_dm_ctrl
   logic marker_timeout;
   logic test_failed;
   logic [REPS_W:0] estimate_end;
-  logic [MARKER_REPS_W-1:0] after_marker;
 
   fk_dm_regs u_regs (
       .clk                  (clk),
@@ -313,23 +311,19 @@ module fk_dm_ctrl
     end
   end
 
-  // After a received burst with M <= K_det the detector's sum still holds the marker, so it is
-  // cleared. The pulse comes one cycle after the last strobe, when that strobe's sample is in
-  // the detector's cycle 11.
-  assign after_marker = config_q.burst_syms == burst_syms_t'(1) ? MARKER_REPS_W'(2) :
-      MARKER_REPS_W'(config_q.burst_syms);
-
+  // The end of a received burst goes to the detector one cycle after the last strobe, when
+  // that strobe's sample is in the detector's cycle 11.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_clear_q <= 1'b0;
+      received_end_q <= 1'b0;
     end else begin
-      sum_clear_q <= burst_done && !false_end_q && after_marker <= MARKER_REPS_W'(det_reps_run_q);
+      received_end_q <= burst_done && !false_end_q;
     end
   end
 
   assign ctrl_detect_search = state_q == STATE_SEARCH;
   assign ctrl_detect_resume_index = resume_index_q;
-  assign ctrl_detect_sum_clear = sum_clear_q;
+  assign ctrl_detect_received_end = received_end_q;
 
   // burst values, shown in the status registers from PAYLOAD
   always_ff @(posedge clk or negedge rst_n) begin

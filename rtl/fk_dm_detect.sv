@@ -8,7 +8,7 @@ module fk_dm_detect
     input  logic          [THRESH_W-1:0] ctrl_detect_thresh,
     input  logic                         ctrl_detect_search,
     input  sample_index_t                ctrl_detect_resume_index,
-    input  logic                         ctrl_detect_sum_clear,
+    input  logic                         ctrl_detect_received_end,
     input  dm_sample_t                   front_all_sample_s5,
     output det_corr_iq_t                 detect_corr_s8,
     output logic          [ENERGY_W-1:0] detect_energy_s9,
@@ -30,6 +30,16 @@ module fk_dm_detect
   localparam int unsigned SCALED_W = THRESH_W + ENERGY_W;
   localparam int unsigned RATIO_W = POWER_W + 2;
   localparam int unsigned HELD_BLOCKS = 5;
+  // a product's two windows lie after the end from 2 x 128 - 2 samples on
+  localparam int unsigned CLEAR_GAP = 2 * PHASES - 2;
+  localparam int unsigned CLEAR_SPAN = CLEAR_GAP + PHASES * REPS_MAX;
+  localparam int unsigned CLEAR_W = $clog2(CLEAR_SPAN + 1);
+  localparam int unsigned CQ_SQUARE_W = 2 * CQ_W;
+  localparam int unsigned ALIGN_SCALE_W = REPS_W + 4;
+  localparam int unsigned ALIGN_W = CQ_SQUARE_W + ALIGN_SCALE_W;
+  localparam int unsigned ALIGN_AGE_W = $clog2(PHASES);
+  localparam logic [CLEAR_W-1:0] CLEAR_MAX = CLEAR_W'(CLEAR_SPAN);
+  localparam logic [ALIGN_AGE_W-1:0] ALIGN_AGE_MAX = '1;
   localparam logic [SEEN_W-1:0] SEEN_MAX = SEEN_W'(RING_DEPTH);
   localparam int signed CQ_MAX = (1 << (CQ_W - 1)) - 1;
 
@@ -41,6 +51,8 @@ module fk_dm_detect
   typedef logic [SQUARE_W-1:0] square_t;
   typedef logic [ENERGY_W-1:0] energy_t;
   typedef logic [SEEN_W-1:0] seen_t;
+  typedef logic [CLEAR_W-1:0] clear_count_t;
+  typedef logic [CQ_SQUARE_W-1:0] cq_square_t;
 
   // product pair of one complex multiply by a conjugate
   typedef struct packed {
@@ -68,6 +80,10 @@ module fk_dm_detect
     d.i = DIFF_W'((re + (PRODUCT_W + 1)'(1 << (DIFF_SHIFT - 1))) >>> DIFF_SHIFT);
     d.q = DIFF_W'((im + (PRODUCT_W + 1)'(1 << (DIFF_SHIFT - 1))) >>> DIFF_SHIFT);
     return d;
+  endfunction
+
+  function automatic cq_square_t cq_square(cq_iq_t c);
+    return CQ_SQUARE_W'(c.i * c.i) + CQ_SQUARE_W'(c.q * c.q);
   endfunction
 
   function automatic cq_t round_corr(logic signed [DET_CORR_W-1:0] c);
@@ -154,11 +170,20 @@ module fk_dm_detect
   conj_products_t leaving_s10;
   diff_iq_t diff_s11;
   diff_iq_t leaving_s11;
-  seen_t since_clear_q;
-  seen_t since_clear_next;
+  cq_square_t cq_square_s10;
+  cq_square_t last_square_s10;
+  energy_t energy_s10;
+  logic [ALIGN_SCALE_W-1:0] align_scale;
+  logic aligned_s11;
+  logic [ALIGN_AGE_W-1:0] since_aligned_q;
+  logic preamble_before;
+  clear_count_t since_clear_q;
+  clear_count_t since_clear_next;
+  logic drop_new_q;
   logic drop_old_q;
   logic drop_leaving_q;
   sum_iq_t sum_kept_s11;
+  diff_iq_t diff_kept_s11;
   diff_iq_t leaving_kept_s11;
   sum_iq_t sum_s12;
   sum_iq_t sum_s13;
@@ -427,6 +452,9 @@ module fk_dm_detect
   always_ff @(posedge clk) begin
     if (valid_s9) begin
       entering_s10 <= conj_products(cq_s9, last_s9);
+      cq_square_s10 <= cq_square(cq_s9);
+      last_square_s10 <= cq_square(last_s9);
+      energy_s10 <= energy_s9;
       leaving_s10 <= conj_products(leaving_new_s9, leaving_old_s9);
       cq_s10 <= cq_s9;
       ring_cq_s10 <= leaving_new_s9;
@@ -445,42 +473,73 @@ module fk_dm_detect
     end
   end
 
+  // both correlations of the product at least half a preamble's at this energy
+  assign align_scale = ALIGN_SCALE_W'(det_reps_q) << 4;
+
+  always_ff @(posedge clk) begin
+    if (valid_s10) begin
+      aligned_s11 <= (ALIGN_W'(align_scale) * ALIGN_W'(cq_square_s10) > ALIGN_W'(energy_s10))
+          && (ALIGN_W'(align_scale) * ALIGN_W'(last_square_s10) > ALIGN_W'(energy_s10));
+    end
+  end
+
+  // samples past cycle 11 since the last aligned one, saturating below 128
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_aligned_q <= ALIGN_AGE_MAX;
+    end else if (restart) begin
+      since_aligned_q <= ALIGN_AGE_MAX;
+    end else if (valid_s11) begin
+      if (aligned_s11) begin
+        since_aligned_q <= '0;
+      end else if (since_aligned_q != ALIGN_AGE_MAX) begin
+        since_aligned_q <= since_aligned_q + 1'b1;
+      end
+    end
+  end
+
+  // an aligned product among the last 128 up to the end sample, which is in cycle 11
+  assign preamble_before = aligned_s11 || (since_aligned_q != ALIGN_AGE_MAX);
+
   // samples past cycle 11 since the sum was cleared, saturating
   always_comb begin
     if (restart) begin
-      since_clear_next = SEEN_MAX;
-    end else if (ctrl_detect_sum_clear) begin
+      since_clear_next = CLEAR_MAX;
+    end else if (ctrl_detect_received_end && !preamble_before) begin
       since_clear_next = '0;
-    end else if (valid_s11 && (since_clear_q != SEEN_MAX)) begin
-      since_clear_next = since_clear_q + seen_t'(1);
+    end else if (valid_s11 && (since_clear_q != CLEAR_MAX)) begin
+      since_clear_next = since_clear_q + clear_count_t'(1);
     end else begin
       since_clear_next = since_clear_q;
     end
   end
 
   // The flags are registered from the next count, so that the adder of cycle 11 waits on no
-  // compare. A restart saturates the count above 128 K_det, so the old K_det does no harm there.
+  // compare. A restart saturates the count past every span, so the old K_det does no harm there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_clear_q <= SEEN_MAX;
+      since_clear_q <= CLEAR_MAX;
+      drop_new_q <= 1'b0;
       drop_old_q <= 1'b0;
       drop_leaving_q <= 1'b0;
     end else begin
       since_clear_q <= since_clear_next;
-      drop_old_q <= since_clear_next < seen_t'(PHASES);
-      drop_leaving_q <= since_clear_next < seen_t'(PHASES * 32'(det_reps_q));
+      drop_new_q <= since_clear_next < clear_count_t'(CLEAR_GAP);
+      drop_old_q <= since_clear_next < clear_count_t'(CLEAR_GAP + PHASES);
+      drop_leaving_q <= since_clear_next < clear_count_t'(CLEAR_GAP + PHASES * 32'(det_reps_q));
     end
   end
 
-  // terms of samples up to the burst's end read as zero
+  // terms with a window up to the burst's end read as zero
   assign sum_kept_s11 = drop_old_q ? '0 : sum_old_s11;
+  assign diff_kept_s11 = drop_new_q ? '0 : diff_s11;
   assign leaving_kept_s11 = drop_leaving_q ? '0 : leaving_s11;
 
   // repetition sum
   always_ff @(posedge clk) begin
     if (valid_s11) begin
-      sum_s12.i <= sum_kept_s11.i + SUM_W'(diff_s11.i) - SUM_W'(leaving_kept_s11.i);
-      sum_s12.q <= sum_kept_s11.q + SUM_W'(diff_s11.q) - SUM_W'(leaving_kept_s11.q);
+      sum_s12.i <= sum_kept_s11.i + SUM_W'(diff_kept_s11.i) - SUM_W'(leaving_kept_s11.i);
+      sum_s12.q <= sum_kept_s11.q + SUM_W'(diff_kept_s11.q) - SUM_W'(leaving_kept_s11.q);
       cq_s12 <= cq_s11;
       ring_cq_s12 <= ring_cq_s11;
       reference_d[12] <= reference_d[11];

@@ -5,7 +5,7 @@ module fk_dm_detect_check
     input logic                            rst_n,
     input logic                            ctrl_all_restart,
     input logic                            ctrl_detect_search,
-    input logic                            ctrl_detect_sum_clear,
+    input logic                            ctrl_detect_received_end,
     input logic                            valid_s7,
     input logic                            valid_s9,
     input logic                            valid_s11,
@@ -57,9 +57,9 @@ module fk_dm_detect_check
       valid_s14 && threshold_s14 && ctrl_detect_search
   ));
 
-  // a sample is in cycle 11 at the clear
-  a_clear_on_sample :
-  assert property (disable iff (!rst_n) ctrl_detect_sum_clear |-> valid_s11);
+  // the end sample is in cycle 11 at a received end
+  a_end_on_sample :
+  assert property (disable iff (!rst_n) ctrl_detect_received_end |-> valid_s11);
 
   a_det_reps_range :
   assert property (disable iff (!rst_n) det_reps_q != '0);
@@ -72,20 +72,20 @@ module fk_dm_detect_check
 endmodule
 
 bind fk_dm_detect fk_dm_detect_check u_dm_detect_check (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .ctrl_all_restart     (ctrl_all_restart),
-    .ctrl_detect_search   (ctrl_detect_search),
-    .ctrl_detect_sum_clear(ctrl_detect_sum_clear),
-    .valid_s7             (valid_s7),
-    .valid_s9             (valid_s9),
-    .valid_s11            (valid_s11),
-    .valid_s14            (valid_s14),
-    .threshold_s14        (threshold_s14),
-    .index_s7             (index_s7),
-    .ring_wr_addr         (index_s9[RING_ADDR_W-1:0]),
-    .det_reps_q           (det_reps_q),
-    .detect_ctrl_cross_s15(detect_ctrl_cross_s15),
-    .peak_valid_s15       (peak_valid_s15),
-    .peak_index_s15       (peak_index_s15)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .ctrl_all_restart        (ctrl_all_restart),
+    .ctrl_detect_search      (ctrl_detect_search),
+    .ctrl_detect_received_end(ctrl_detect_received_end),
+    .valid_s7                (valid_s7),
+    .valid_s9                (valid_s9),
+    .valid_s11               (valid_s11),
+    .valid_s14               (valid_s14),
+    .threshold_s14           (threshold_s14),
+    .index_s7                (index_s7),
+    .ring_wr_addr            (index_s9[RING_ADDR_W-1:0]),
+    .det_reps_q              (det_reps_q),
+    .detect_ctrl_cross_s15   (detect_ctrl_cross_s15),
+    .peak_valid_s15          (peak_valid_s15),
+    .peak_index_s15          (peak_index_s15)
 );

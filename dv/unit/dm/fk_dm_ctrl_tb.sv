@@ -71,7 +71,7 @@ module fk_dm_ctrl_tb;
   logic [THRESH_W-1:0] ctrl_detect_thresh;
   logic ctrl_detect_search;
   sample_index_t ctrl_detect_resume_index;
-  logic ctrl_detect_sum_clear;
+  logic ctrl_detect_received_end;
   dm_timing_start_t ctrl_timing_start;
   logic ctrl_timing_ending;
   dm_symbol_info_t ctrl_corr_symbol;
@@ -122,7 +122,7 @@ module fk_dm_ctrl_tb;
       .ctrl_detect_thresh      (ctrl_detect_thresh),
       .ctrl_detect_search      (ctrl_detect_search),
       .ctrl_detect_resume_index(ctrl_detect_resume_index),
-      .ctrl_detect_sum_clear   (ctrl_detect_sum_clear),
+      .ctrl_detect_received_end(ctrl_detect_received_end),
       .ctrl_timing_start       (ctrl_timing_start),
       .ctrl_timing_ending      (ctrl_timing_ending),
       .ctrl_corr_symbol        (ctrl_corr_symbol),
@@ -146,7 +146,7 @@ module fk_dm_ctrl_tb;
     end
     if (ctrl_burst_end.valid) end_seen <= ctrl_burst_end;
     if (timing_all_chip_s10.valid) strobe_cycle <= cycles;
-    if (ctrl_detect_sum_clear) begin
+    if (ctrl_detect_received_end) begin
       clears <= clears + 1;
       clear_cycle <= cycles;
     end
@@ -160,14 +160,15 @@ module fk_dm_ctrl_tb;
     end
   endfunction
 
-  // the sum clear after a burst end, once and in the cycle after the last strobe, or not at all
+  // the received end after a burst end, once and in the cycle after the last strobe, or not at
+  // all
   function automatic void expect_clear(bit want, string what);
     clears_expected += int'(want);
     check(clears == clears_expected, $sformatf(
-          "%s: %0d sum clears in all, expected %0d", what, clears, clears_expected));
+          "%s: %0d received ends in all, expected %0d", what, clears, clears_expected));
     if (want) begin
       check(clear_cycle == strobe_cycle + 1, $sformatf(
-            "%s: sum clear in cycle %0d, last strobe in %0d", what, clear_cycle, strobe_cycle));
+            "%s: received end in cycle %0d, last strobe in %0d", what, clear_cycle, strobe_cycle));
     end
   endfunction
 
@@ -691,20 +692,20 @@ module fk_dm_ctrl_tb;
           "%0d symbols at K_det %0d: resume index at the end of the burst", symbols, det_reps));
   endtask
 
-  // the sum is cleared after a received burst when M <= K_det, M being N or 2 when N is 1
+  // every received burst ends with the pulse to the detector, whatever its length and K_det
   task automatic test_sum_clear_bounds();
     received_burst(8, 8, 16'd2000);
     expect_clear(1'b1, "eight symbols at K_det 8");
     received_burst(9, 8, 16'd12000);
-    expect_clear(1'b0, "nine symbols at K_det 8");
+    expect_clear(1'b1, "nine symbols at K_det 8");
     received_burst(2, 2, 16'd22000);
     expect_clear(1'b1, "two symbols at K_det 2");
     received_burst(1, 2, 16'd32000);
     expect_clear(1'b1, "one symbol at K_det 2");
     received_burst(1, 1, 16'd42000);
-    expect_clear(1'b0, "one symbol at K_det 1");
+    expect_clear(1'b1, "one symbol at K_det 1");
     received_burst(2, 1, 16'd52000);
-    expect_clear(1'b0, "two symbols at K_det 1");
+    expect_clear(1'b1, "two symbols at K_det 1");
     write_expect(A_CTRL, 32'h0, 1'b0);
     accepted(A_DET_REPS, 32'd8);
     accepted(A_BURST_SYMS, 32'd1008);
@@ -762,7 +763,7 @@ module fk_dm_ctrl_tb;
     test_reset_values();
     test_sum_clear_bounds();
     check(clears == clears_expected, $sformatf(
-          "%0d sum clears in all, expected %0d", clears, clears_expected));
+          "%0d received ends in all, expected %0d", clears, clears_expected));
 
     $display("fk_dm_ctrl_tb: %0d checks, %0d errors, %0d cycles", checks, errors, cycles);
     if (errors != 0) $fatal(1, "fk_dm_ctrl_tb: FAILED");

@@ -19,6 +19,7 @@ enum {
   DETECT_REFERENCE,
   DETECT_SEARCH_FROM,
   DETECT_SUM_CLEAR,
+  DETECT_RECEIVED,
   DETECT_FIELDS
 };
 
@@ -80,6 +81,7 @@ int dm_detect_model_sample(int in_i, int in_q, int64_t *values) {
   values[DETECT_REFERENCE] = det->reference;
   values[DETECT_SEARCH_FROM] = model->burst.search_from;
   values[DETECT_SUM_CLEAR] = model->burst.sum_clear;
+  values[DETECT_RECEIVED] = model->burst.end == FK_DM_END_PAYLOAD;
   return flags;
 }
 

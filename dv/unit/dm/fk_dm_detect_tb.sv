@@ -7,7 +7,7 @@ module fk_dm_detect_tb;
   localparam int BURST_SYMS = 6;
   localparam int PRE_REPS = 32;
   localparam int END_TO_S11 = 6;
-  localparam int FIELDS = 17;
+  localparam int FIELDS = 18;
   localparam int F_SAMPLE = 0;
   localparam int F_C_RE = 3;
   localparam int F_C_IM = 4;
@@ -23,6 +23,8 @@ module fk_dm_detect_tb;
   localparam int F_REFERENCE = 14;
   localparam int F_SEARCH_FROM = 15;
   localparam int F_SUM_CLEAR = 16;
+  localparam int F_RECEIVED = 17;
+  localparam int CLEAR_GAP = 2 * PHASES - 2;
   localparam int FLAG_FILTERED = 1;
   localparam int FLAG_CROSS = 2;
   localparam int FLAG_PEAK = 4;
@@ -61,7 +63,7 @@ module fk_dm_detect_tb;
   logic [THRESH_W-1:0] thresh;
   logic ctrl_detect_search;
   sample_index_t ctrl_detect_resume_index;
-  logic ctrl_detect_sum_clear;
+  logic ctrl_detect_received_end;
   logic s_axis_tvalid;
   logic s_axis_tready;
   logic [IN_W-1:0] s_axis_tdata;
@@ -104,7 +106,7 @@ module fk_dm_detect_tb;
       .ctrl_detect_thresh      (thresh),
       .ctrl_detect_search      (ctrl_detect_search),
       .ctrl_detect_resume_index(ctrl_detect_resume_index),
-      .ctrl_detect_sum_clear   (ctrl_detect_sum_clear),
+      .ctrl_detect_received_end(ctrl_detect_received_end),
       .front_all_sample_s5     (front_all_sample_s5),
       .detect_corr_s8          (detect_corr_s8),
       .detect_energy_s9        (detect_energy_s9),
@@ -130,8 +132,12 @@ module fk_dm_detect_tb;
   bit end_pending;
   int end_wait;
   sample_index_t end_at;
+  bit end_received;
   bit end_clear;
+  bit clear_check;
+  bit clear_expected;
   int clears;
+  int kept;
   bit clear_seen;
   sample_index_t clear_end;
   int cleared_sums;
@@ -167,11 +173,11 @@ module fk_dm_detect_tb;
     return 1'b1;
   endfunction
 
-  // within 128 K_det samples after the end at which the sum was last cleared
+  // up to 128 K_det samples past the span that the last clear dropped
   function automatic bit after_clear(sample_index_t index);
     int since;
     since = int'($signed(index - clear_end));
-    return clear_seen && since > 0 && since <= PHASES * int'(det_reps);
+    return clear_seen && since > CLEAR_GAP && since <= CLEAR_GAP + PHASES * int'(det_reps);
   endfunction
 
   // monitor, reference and control stand-in
@@ -320,11 +326,22 @@ module fk_dm_detect_tb;
       end
 
       // The control's outputs of a burst end are driven in the cycle in which the end sample is
-      // in cycle 11, counted from the cycle it was offered at cycle 5.
-      if (ctrl_detect_sum_clear) begin
-        ctrl_detect_sum_clear <= 1'b0;
+      // in cycle 11, counted from the cycle it was offered at cycle 5. The detector's own
+      // decision to clear shows in its count one cycle later.
+      if (clear_check) begin
+        clear_check = 1'b0;
+        if ((u_dut.since_clear_q == '0) != clear_expected) begin
+          mismatch($sformatf("sum %s at the received end %0d, model %s",
+                             u_dut.since_clear_q == '0 ? "cleared" : "kept", end_at,
+                             clear_expected ? "cleared" : "kept"));
+        end
+      end
+      if (ctrl_detect_received_end) begin
+        ctrl_detect_received_end <= 1'b0;
+        clear_check = 1'b1;
+        clear_expected = end_clear;
         if (!u_dut.valid_s11 || (u_dut.index_s11 != end_at)) begin
-          mismatch($sformatf("sum cleared with sample %0d (valid %0b) in cycle 11, end at %0d",
+          mismatch($sformatf("received end with sample %0d (valid %0b) in cycle 11, end at %0d",
                              u_dut.index_s11, u_dut.valid_s11, end_at));
         end
       end
@@ -333,11 +350,13 @@ module fk_dm_detect_tb;
         if (end_wait == 0) begin
           ctrl_detect_search <= 1'b1;
           ctrl_detect_resume_index <= end_at;
-          ctrl_detect_sum_clear <= end_clear;
+          ctrl_detect_received_end <= end_received;
           if (end_clear) begin
             clears++;
             clear_seen = 1'b1;
             clear_end  = end_at;
+          end else if (end_received) begin
+            kept++;
           end
         end
       end
@@ -354,10 +373,11 @@ module fk_dm_detect_tb;
         end_pending = 1'b0;
         end_wait = 0;
         clear_seen = 1'b0;
+        clear_check = 1'b0;
         armed = 1'b1;
         ctrl_detect_search <= 1'b1;
         ctrl_detect_resume_index <= '1;
-        ctrl_detect_sum_clear <= 1'b0;
+        ctrl_detect_received_end <= 1'b0;
       end else if (s_axis_tvalid && s_axis_tready) begin
         accepted++;
         flags = dm_detect_model_sample(
@@ -394,6 +414,8 @@ module fk_dm_detect_tb;
             end_pending = 1'b1;
             end_at = sample_index_t'(values[F_END_SAMPLE]);
             end_clear = values[F_SUM_CLEAR] != 0;
+            end_received = values[F_RECEIVED] != 0;
+            if (end_clear && !end_received) mismatch("model cleared the sum after a false end");
           end
         end
       end
@@ -438,12 +460,13 @@ module fk_dm_detect_tb;
   endtask
 
   task automatic wave_samples(longint wave_seed, real ecn0_db, real freq, real phase, real ppm,
-                              real start, real level, int noise_only, int reps, int count);
+                              real start, real level, int noise_only, int reps, int count,
+                              int first = 0);
     logic signed [SAMPLE_W-1:0] in_i;
     logic signed [SAMPLE_W-1:0] in_q;
     wave_generate(wave_seed, ecn0_db, freq, phase, ppm, start, level, noise_only, reps,
                   payload_symbols, count);
-    for (int k = 0; k < count; k++) begin
+    for (int k = first; k < count; k++) begin
       wave_read(k, in_i, in_q);
       offer(SAMPLE_W'(in_i), SAMPLE_W'(in_q));
     end
@@ -453,8 +476,9 @@ module fk_dm_detect_tb;
     return low + (high - low) * real'($urandom % 100_001) / 100_000.0;
   endfunction
 
-  // bursts back to back, each preamble's first chip one chip after the last chip before it
-  task automatic abutting_bursts(longint wave_seed, int bursts, real level);
+  // bursts back to back, each preamble's first chip one chip after the last chip before it; the
+  // first burst's samples before its preamble repetition first_rep are left out
+  task automatic abutting_bursts(longint wave_seed, int bursts, real level, int first_rep = 0);
     real start;
     real ppm;
     real next;
@@ -463,7 +487,8 @@ module fk_dm_detect_tb;
       ppm  = uniform(-100.0, 100.0);
       next = start + real'((PRE_REPS + 2 + payload_symbols) * CHIPS) * 2.0 / (1.0 + ppm * 1e-6);
       wave_samples(wave_seed + longint'(b), 10.0, uniform(-0.004, 0.004), uniform(-3.1, 3.1), ppm,
-                   start, level, 0, PRE_REPS, int'($floor(next)));
+                   start, level, 0, PRE_REPS, int'($floor(next)),
+                   b == 0 ? first_rep * int'(PHASES) : 0);
       start = next - $floor(next);
     end
     wave_samples(wave_seed + longint'(bursts), 0.0, 0.0, 0.0, 0.0, 0.0, level, 1, 0, 1500);
@@ -481,7 +506,7 @@ module fk_dm_detect_tb;
     ctrl_all_restart = 1'b0;
     ctrl_detect_search = 1'b0;
     ctrl_detect_resume_index = '0;
-    ctrl_detect_sum_clear = 1'b0;
+    ctrl_detect_received_end = 1'b0;
     payload_symbols = BURST_SYMS;
     det_reps = REPS_W'(DET_REPS_DEFAULT);
     thresh = THRESH_W'(THRESH_DEFAULT);
@@ -501,8 +526,8 @@ module fk_dm_detect_tb;
     wave_samples(longint'(seed) + 23, -6.0, 0.004, 0.4, 100.0, 1000.25, 0.125, 0, 32,
                  BURST_SAMPLES + 1000);
 
-    // Received bursts, each followed at once by the next preamble. At M <= K_det the sum is
-    // cleared at the burst's end, at M = K_det + 1 it is not.
+    // Received bursts, each followed at once by the next preamble: the sum is cleared at each
+    // end, at M <= K_det and at M = K_det + 1 alike.
     restart(REPS_W'(6), THRESH_W'(THRESH_DEFAULT), 6);
     gap_percent = 0;
     abutting_bursts(longint'(seed) + 31, 3, 0.25);
@@ -512,6 +537,14 @@ module fk_dm_detect_tb;
     restart(REPS_W'(5), THRESH_W'(THRESH_DEFAULT), 6);
     gap_percent = 0;
     abutting_bursts(longint'(seed) + 51, 2, 0.25);
+
+    // A restart late in the first burst's preamble: its detection comes too late for its
+    // marker, its payload ends inside the next burst's preamble, and the sum is kept there.
+    for (int trial = 0; trial < 4; trial++) begin
+      restart(REPS_W'(DET_REPS_DEFAULT), THRESH_W'(THRESH_DEFAULT), 1 + trial);
+      gap_percent = trial * 10;
+      abutting_bursts(longint'(seed) + 61 + longint'(10 * trial), 2, 0.25, 13 + trial);
+    end
 
     // noise alone at a lowered threshold forces false detections
     restart(REPS_W'(3), THRESH_W'(600));
@@ -547,13 +580,14 @@ module fk_dm_detect_tb;
     if (crossings < 4) mismatch($sformatf("only %0d crossings", crossings));
     if (held_tests == 0) mismatch("the held energy decided no threshold test");
     if (clears == 0) mismatch("no burst end cleared the sum");
+    if (kept == 0) mismatch("no received end kept the sum");
     if (cleared_crossings == 0) mismatch("no crossing while a cleared sum filled again");
     $display(
         "fk_dm_detect_tb: seed %0d, %0d samples accepted, %0d samples compared, %0d above threshold, %0d held below it, %0d crossings, %0d peaks, %0d burst ends, %0d mismatches",
         seed, accepted, compared, thresholds, held_tests, crossings, peaks, ends, errors);
     $display(
-        "fk_dm_detect_tb: %0d sum clears, then %0d sums, %0d crossings and %0d peaks compared within 128 K_det samples of the end",
-        clears, cleared_sums, cleared_crossings, cleared_peaks);
+        "fk_dm_detect_tb: %0d sum clears, then %0d sums, %0d crossings and %0d peaks compared within 128 K_det samples of the cleared span; %0d received ends kept the sum",
+        clears, cleared_sums, cleared_crossings, cleared_peaks, kept);
     if (errors != 0) begin
       $fatal(1, "fk_dm_detect_tb: FAIL");
     end
