@@ -153,10 +153,10 @@ repetitions at the same sample phase is ::
 and is kept as S_n = S_(n-128) + Dq_n - Dq_(n - 128 K_det), which is exact
 because every term is an integer. After a received burst the sum is cleared
 (see Burst sequence). It then takes only the products Dq_m with m > n_e +
-254, both of whose correlation windows lie after the burst's end n_e, and
-Dq_n, S_(n-128) and Dq_(n - 128 K_det) count as zero where their sample is
-not past n_e + 254. The energy covers the same K_det
-repetitions::
+254, both of whose correlation windows lie after the burst's end n_e, or
+with m > n_e after an end inside a preamble, and Dq_n, S_(n-128) and
+Dq_(n - 128 K_det) count as zero where their sample is not past that bound.
+The energy covers the same K_det repetitions::
 
     E_n = sum over k = 0 to 64 K_det - 1 of |y_(n - 2 k)|^2
 
@@ -520,9 +520,11 @@ R >= K_det + P + K_a + 10 leaves room for.
 
 Preamble at the end. A burst detected too late for its own marker can take
 its payload in the next burst's preamble and end there, at a place that its
-timing does not tell from a right end. The samples before n_e then hold the
-next preamble, and its products belong in the sum. The sum is not cleared
-when, for some m with n_e - 128 < m <= n_e, ::
+timing does not tell from a right end. The samples just before n_e then hold
+the next preamble, and the products after n_e, whose windows reach back to
+n_e - 253, pair its own repetitions. The sum is then cleared at n_e alone,
+and takes the products Dq_m with m > n_e from n_e + 1 on, when for some m
+with n_e - 128 < m <= n_e ::
 
     16 K_det (Re(Cq_m)^2 + Im(Cq_m)^2) > E_m  and
     16 K_det (Re(Cq_(m-128))^2 + Im(Cq_(m-128))^2) > E_m
@@ -536,10 +538,11 @@ so a product of a right end that pairs a payload repetition with anything
 stays below the test. When N is 1 the chip path's last repetition can
 already be the next preamble's first, but its product pairs it with payload
 symbol 0. The test and E are taken at every sample, in every state. The
-preamble is then crossed as soon as its products in the sum reach the
-threshold, as it is when no burst ended in it. The end of a false detection
-does not clear the sum either, so that a preamble on which the detection was
-made too early is crossed again as soon as it can be.
+products before n_e are dropped in this case too, because when the end lies
+in one of the next preamble's first K_det repetitions they reach back into
+the ended burst, its marker among them. The end of a false detection does
+not clear the sum, so that a preamble on which the detection was made too
+early is crossed again as soon as it can be.
 
 Metrics
 -------

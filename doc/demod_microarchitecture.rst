@@ -224,10 +224,10 @@ cycle 11 it compares 16 K_det times each square with the energy of the
 sample; a sample whose two products both exceed it is aligned. A counter of
 the samples that have passed cycle 11 since the last aligned one saturates at
 127. At the pulse the last 128 samples up to n_e held an aligned one when the
-flag of n_e itself is set or the counter is below 127, and then the sum is
-kept. Otherwise the detector counts the samples that pass cycle 11 after n_e
-in a second counter, which the pulse sets to zero and which saturates at
-254 + 128 x 15 = 2,174. Reset and a restart set both counters to their
+flag of n_e itself is set or the counter is below 127. The detector counts
+the samples that pass cycle 11 after n_e in a second counter, which the
+pulse sets to 254 after such an end and to zero after any other, and which
+saturates at 254 + 128 x 15 = 2,174. Reset and a restart set both counters to their
 saturation values. While the count is below 254 the new product enters the
 repetition sum as zero, while it is below 382 the sum read from the phase
 memory does, and while it is below 254 + 128 K_det the leaving product does,
@@ -569,10 +569,10 @@ change only between bursts or on an APB write.
      - logic
      - ctrl, detect
      - One-cycle pulse after the end of a received burst, in the cycle in
-       which the sample that ended it is in the detector's cycle 11. Unless
-       the last repetition up to that sample held an aligned product, the
-       repetition sum takes no product with a window at or before it from
-       the next sample on.
+       which the sample that ended it is in the detector's cycle 11. From
+       the next sample on the repetition sum takes no product with a window
+       at or before that sample, or, when the last repetition up to it held
+       an aligned product, no product of that sample or an earlier one.
    * - ``ctrl_detect_det_reps``, ``ctrl_detect_thresh``
      - ``logic [REPS_W-1:0]``, ``logic [THRESH_W-1:0]``
      - ctrl, detect

@@ -376,14 +376,14 @@ static void detector(fk_dm_t *dm) {
   det->crossed = n >= (int64_t)PHASES * (dm->regs.det_reps + 1) && power > level * level;
 }
 
-/* After a received burst the sum takes only products whose two windows lie after its end,
-   unless the last repetition before the end holds a preamble: then the end came inside the
-   next burst's preamble, and its products stay. */
+/* After a received burst the sum takes only products whose two windows lie after its end.
+   When the last repetition before the end holds a preamble, the end came inside the next
+   burst's preamble, and the products after the end, whose windows lie in it, count at once. */
 static void resume_search(fk_dm_t *dm, int received) {
   int preamble_before = dm->n - dm->last_aligned < PHASES;
-  int clear_sum = received && !preamble_before;
+  int clear_sum = received;
   dm->search_from = dm->n + 1;
-  if (clear_sum) dm->sum_end = dm->n + CLEAR_GAP;
+  if (clear_sum) dm->sum_end = dm->n + (preamble_before ? 0 : CLEAR_GAP);
   dm->burst.search_from = dm->search_from;
   dm->burst.sum_clear = clear_sum;
 }

@@ -505,8 +505,8 @@ module fk_dm_detect
   always_comb begin
     if (restart) begin
       since_clear_next = CLEAR_MAX;
-    end else if (ctrl_detect_received_end && !preamble_before) begin
-      since_clear_next = '0;
+    end else if (ctrl_detect_received_end) begin
+      since_clear_next = preamble_before ? clear_count_t'(CLEAR_GAP) : '0;
     end else if (valid_s11 && (since_clear_q != CLEAR_MAX)) begin
       since_clear_next = since_clear_q + clear_count_t'(1);
     end else begin

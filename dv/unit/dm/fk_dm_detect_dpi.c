@@ -80,7 +80,8 @@ int dm_detect_model_sample(int in_i, int in_q, int64_t *values) {
   values[DETECT_END_SAMPLE] = model->burst.end_sample;
   values[DETECT_REFERENCE] = det->reference;
   values[DETECT_SEARCH_FROM] = model->burst.search_from;
-  values[DETECT_SUM_CLEAR] = model->burst.sum_clear;
+  /* 0 after an end inside a preamble, 254 otherwise */
+  values[DETECT_SUM_CLEAR] = model->burst.sum_clear ? model->sum_end - model->burst.end_sample : -1;
   values[DETECT_RECEIVED] = model->burst.end == FK_DM_END_PAYLOAD;
   return flags;
 }

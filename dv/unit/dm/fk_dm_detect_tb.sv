@@ -133,11 +133,12 @@ module fk_dm_detect_tb;
   int end_wait;
   sample_index_t end_at;
   bit end_received;
-  bit end_clear;
+  int end_gap;
   bit clear_check;
-  bit clear_expected;
+  int gap_expected;
   int clears;
-  int kept;
+  int inside_ends;
+  int clear_gap;
   bit clear_seen;
   sample_index_t clear_end;
   int cleared_sums;
@@ -177,7 +178,7 @@ module fk_dm_detect_tb;
   function automatic bit after_clear(sample_index_t index);
     int since;
     since = int'($signed(index - clear_end));
-    return clear_seen && since > CLEAR_GAP && since <= CLEAR_GAP + PHASES * int'(det_reps);
+    return clear_seen && since > clear_gap && since <= clear_gap + PHASES * int'(det_reps);
   endfunction
 
   // monitor, reference and control stand-in
@@ -330,16 +331,16 @@ module fk_dm_detect_tb;
       // decision to clear shows in its count one cycle later.
       if (clear_check) begin
         clear_check = 1'b0;
-        if ((u_dut.since_clear_q == '0) != clear_expected) begin
-          mismatch($sformatf("sum %s at the received end %0d, model %s",
-                             u_dut.since_clear_q == '0 ? "cleared" : "kept", end_at,
-                             clear_expected ? "cleared" : "kept"));
+        // the count starts at 254 less the span that the model drops
+        if (int'(u_dut.since_clear_q) != CLEAR_GAP - gap_expected) begin
+          mismatch($sformatf("clear count %0d after the received end %0d, model's span %0d",
+                             u_dut.since_clear_q, end_at, gap_expected));
         end
       end
       if (ctrl_detect_received_end) begin
         ctrl_detect_received_end <= 1'b0;
         clear_check = 1'b1;
-        clear_expected = end_clear;
+        gap_expected = end_gap;
         if (!u_dut.valid_s11 || (u_dut.index_s11 != end_at)) begin
           mismatch($sformatf("received end with sample %0d (valid %0b) in cycle 11, end at %0d",
                              u_dut.index_s11, u_dut.valid_s11, end_at));
@@ -351,12 +352,12 @@ module fk_dm_detect_tb;
           ctrl_detect_search <= 1'b1;
           ctrl_detect_resume_index <= end_at;
           ctrl_detect_received_end <= end_received;
-          if (end_clear) begin
+          if (end_received) begin
             clears++;
             clear_seen = 1'b1;
             clear_end  = end_at;
-          end else if (end_received) begin
-            kept++;
+            clear_gap  = end_gap;
+            if (end_gap == 0) inside_ends++;
           end
         end
       end
@@ -413,9 +414,13 @@ module fk_dm_detect_tb;
             if (end_pending || (end_wait > 0)) mismatch("burst end before the last one was driven");
             end_pending = 1'b1;
             end_at = sample_index_t'(values[F_END_SAMPLE]);
-            end_clear = values[F_SUM_CLEAR] != 0;
+            end_gap = int'(values[F_SUM_CLEAR]);
             end_received = values[F_RECEIVED] != 0;
-            if (end_clear && !end_received) mismatch("model cleared the sum after a false end");
+            if ((end_gap >= 0) != end_received ||
+                (end_received && end_gap != 0 && end_gap != CLEAR_GAP)) begin
+              mismatch($sformatf("model's span %0d after an end that is %sreceived", end_gap,
+                                 end_received ? "" : "not "));
+            end
           end
         end
       end
@@ -539,7 +544,8 @@ module fk_dm_detect_tb;
     abutting_bursts(longint'(seed) + 51, 2, 0.25);
 
     // A restart late in the first burst's preamble: its detection comes too late for its
-    // marker, its payload ends inside the next burst's preamble, and the sum is kept there.
+    // marker, its payload ends inside the next burst's preamble, and the sum takes the
+    // products after that end at once.
     for (int trial = 0; trial < 4; trial++) begin
       restart(REPS_W'(DET_REPS_DEFAULT), THRESH_W'(THRESH_DEFAULT), 1 + trial);
       gap_percent = trial * 10;
@@ -580,14 +586,15 @@ module fk_dm_detect_tb;
     if (crossings < 4) mismatch($sformatf("only %0d crossings", crossings));
     if (held_tests == 0) mismatch("the held energy decided no threshold test");
     if (clears == 0) mismatch("no burst end cleared the sum");
-    if (kept == 0) mismatch("no received end kept the sum");
+    if (inside_ends == 0) mismatch("no received end found a preamble before it");
+    if (inside_ends == clears) mismatch("every received end found a preamble before it");
     if (cleared_crossings == 0) mismatch("no crossing while a cleared sum filled again");
     $display(
         "fk_dm_detect_tb: seed %0d, %0d samples accepted, %0d samples compared, %0d above threshold, %0d held below it, %0d crossings, %0d peaks, %0d burst ends, %0d mismatches",
         seed, accepted, compared, thresholds, held_tests, crossings, peaks, ends, errors);
     $display(
-        "fk_dm_detect_tb: %0d sum clears, then %0d sums, %0d crossings and %0d peaks compared within 128 K_det samples of the cleared span; %0d received ends kept the sum",
-        clears, cleared_sums, cleared_crossings, cleared_peaks, kept);
+        "fk_dm_detect_tb: %0d sum clears, %0d of them at an end inside a preamble, then %0d sums, %0d crossings and %0d peaks compared within 128 K_det samples of the cleared span",
+        clears, inside_ends, cleared_sums, cleared_crossings, cleared_peaks);
     if (errors != 0) begin
       $fatal(1, "fk_dm_detect_tb: FAIL");
     end
