@@ -1297,9 +1297,9 @@ Tests
 ~~~~~
 
 Bursts have the default repetitions (R = 32, K_det = 8, P = 6, K_a = 8) except
-in ``extremes`` and ``short_abut_reps``, the default gains except in
-``extremes``, and 63 or 126 payload symbols except where a test needs another
-length. Waveform parameters are drawn from the seed.
+in ``extremes``, ``short_abut_reps`` and ``abut_det_reps``, the default gains
+except in ``extremes``, and 63 or 126 payload symbols except where a test needs
+another length. Waveform parameters are drawn from the seed.
 
 .. list-table::
    :header-rows: 1
@@ -1481,6 +1481,20 @@ length. Waveform parameters are drawn from the seed.
      - The same checks on four groups, N = 1, 2, 3 and 6, with (R, K_det, P,
        K_a) = (33, 15, 4, 4), the least R that the sum rule allows with
        K_det = 15.
+   * - ``abut_det_reps``
+     - Groups of twelve bursts back to back, built as in ``short_abut``, at
+       (K_det, N) = (2, 2), (4, 5), (5, 6) and (6, 7), with P = 6, K_a = 8
+       and R = K_det + 24, the least that the sum rule allows. CTRL.ENABLE
+       is cleared and set again for each K_det. Each of two passes runs
+       eight groups at each of the first two settings, three at the third
+       and two at the fourth, 504 bursts in all. The bursts are at Ec/N0
+       +60 dB, so that nothing crosses on noise, and each has its own
+       carrier offset, phase, timing, clock offset and level. A group
+       follows 1,200 zero samples and is followed by 3,000 samples of noise
+       at 1/512 of full scale. The checks are those of ``short_abut``, with
+       BURSTS compared after each setting. The RESULT line gives the bursts
+       received and lost and the beats at no burst for each setting, and
+       each lost burst is printed with the detections around it.
    * - ``enable_inside_abut``
      - 120 trials with N = 1 to 4 in turn and a random CODE_SLOT, each
        started with CTRL.ENABLE clear and the block in IDLE. A trial sends

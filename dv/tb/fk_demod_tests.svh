@@ -832,6 +832,10 @@
         watchdog_cycles = 2_000_000;
         test_enable_inside_abut();
       end
+      "abut_det_reps": begin
+        watchdog_cycles = 3_000_000;
+        test_abut_det_reps();
+      end
       default: $fatal(1, "fk_demod_tb: no test %s", test_name);
     endcase
   end
@@ -2277,5 +2281,354 @@
     $display("RESULT %s: W left before X's preamble repetition %0d in %0d of %0d trials, X lost in %0d; left later in %0d (X received in %0d); W gave no beat in %0d (X received in %0d); received/trials by repetition:%s",
              test_name, bound, checked, INSIDE_TRIALS, checked_lost, later, later_received,
              silent, silent_received, histogram);
+    finish_test();
+  endtask
+
+  // short bursts back to back at small DET_REPS, R at the least that the sum rule allows
+
+  localparam int DET_GROUP_BURSTS = 12;
+  localparam int DET_PASSES = 2;
+  localparam int DET_LEAD = 1200;
+  localparam int DET_TAIL = 3000;
+  localparam real DET_ECN0 = 60.0;
+  localparam int DET_PULL_REPS = 6;
+  localparam int DET_AMP_REPS = 8;
+  // At DET_REPS 2 noise at ABUT_NOISE crossed about once a tail in a model run. At this level,
+  // about 4 LSB, 200 tails gave the same detections as zeros.
+  localparam real DET_TAIL_NOISE = 1.0 / 512.0;
+  localparam int END_BY_SIGNAL_TEST = 1;
+
+  typedef struct {
+    int det;
+    int symbols;
+    int groups;
+  } det_setting_t;
+
+  typedef struct {
+    int setting;
+    int pass;
+    int group;
+    int index;
+    int slot;
+    real freq;
+    real ppm;
+    real level;
+    real first_chip;
+  } det_burst_t;
+
+  typedef struct {
+    longint crossing;
+    longint end_sample;
+    int cause;
+    int freq_est;
+    int marker_rep;
+  } det_detection_t;
+
+  // groups of each setting in one pass, weighted to the settings that lose the most
+  det_setting_t det_settings[4] = '{'{2, 2, 8}, '{4, 5, 8}, '{5, 6, 3}, '{6, 7, 2}};
+  det_burst_t det_bursts[$];
+  det_detection_t det_detections[$];
+  int det_bursts_logged = 0;
+
+  task automatic wait_for_state(dm_state_e want, string what);
+    logic [APB_DATA_W-1:0] state;
+    settle();
+    apb_read(ADDR_STATUS, state);
+    for (int tries = 0; tries < 8 && state != APB_DATA_W'(want); tries++) begin
+      add_noise(DET_TAIL_NOISE, 500);
+      feed_rest();
+      settle();
+      apb_read(ADDR_STATUS, state);
+    end
+    if (state != APB_DATA_W'(want)) fail($sformatf("no return to %s", what));
+  endtask
+
+  function automatic string det_detections_in(int b, real next_chip);
+    string text;
+    text = "";
+    foreach (det_detections[d]) begin
+      det_detection_t found;
+      found = det_detections[d];
+      if (real'(found.end_sample - 3) < det_bursts[b].first_chip ||
+          real'(found.crossing) >= next_chip) begin
+        continue;
+      end
+      text = {text, $sformatf("; crossing at %s, FREQ_EST %0d",
+                              abut_place(int'(found.crossing) + ABUT_LOOK_AHEAD, int'(regs[4])),
+                              found.freq_est)};
+      if (found.cause == END_BY_PAYLOAD) begin
+        text = {text, $sformatf(", marker at repetition %0d, payload ended at %s",
+                                found.marker_rep,
+                                abut_place(int'(found.end_sample) + MF_HALF, int'(regs[4])))};
+      end else if (found.cause == END_BY_SIGNAL_TEST) begin
+        text = {text, $sformatf(", failed the signal test, ended at %s",
+                                abut_place(int'(found.end_sample) + MF_HALF, int'(regs[4])))};
+      end else begin
+        text = {text, $sformatf(", marker timeout, ended at %s",
+                                abut_place(int'(found.end_sample) + MF_HALF, int'(regs[4])))};
+      end
+    end
+    return text == "" ? "; no detection" : text;
+  endfunction
+
+  task automatic test_abut_det_reps();
+    int symbols;
+    int reps;
+    int slot;
+    int base;
+    int count;
+    int frame_beat;
+    int bursts_before;
+    int block_strays;
+    int sent_total;
+    int received[4];
+    int lost[4];
+    int strays[4];
+    int sent_count[4];
+    real ppm;
+    real chip;
+    real start;
+    real first;
+    real next;
+    real next_chip;
+    string level_step;
+    bit claimed[];
+    bit wrong[];
+    bit stray_open;
+    string summary;
+    string sent_values;
+    string stray_frames[$];
+    logic [APB_DATA_W-1:0] design_bursts;
+    abut_symbol_t sent[$];
+
+    foreach (received[s]) begin
+      received[s] = 0;
+      lost[s] = 0;
+      strays[s] = 0;
+      sent_count[s] = 0;
+    end
+    sent_total = 0;
+    det_bursts_logged = model_bursts_seen;
+
+    fork
+      forever begin
+        @(posedge clk);
+        if (s_axis_tvalid && s_axis_tready && drive_index >= 0) begin
+          abut_accepts[drive_index] = cycle;
+          abut_sample_at[cycle] = drive_index;
+        end
+        if (m_axis_tvalid && m_axis_tready) begin
+          abut_beat_t beat;
+          beat.cycle = cycle;
+          beat.value = largest_metric(m_axis_tdata);
+          beat.last = m_axis_tlast;
+          beat.slot = m_axis_tuser[0];
+          abut_taken.push_back(beat);
+        end
+      end
+      // the model's record of each ended detection, read before the next one can start
+      forever begin
+        @(negedge clk);
+        if (model_bursts_seen != det_bursts_logged) begin
+          det_detection_t found;
+          det_bursts_logged = model_bursts_seen;
+          found.crossing = dmt_burst(BURST_CROSS);
+          found.end_sample = dmt_burst(BURST_END_SAMPLE);
+          found.cause = int'(dmt_burst(BURST_END));
+          found.freq_est = int'(dmt_burst(BURST_FREQ_EST));
+          found.marker_rep = int'(dmt_burst(BURST_MARKER_REP));
+          det_detections.push_back(found);
+        end
+      end
+    join_none
+
+    for (int pass = 0; pass < DET_PASSES; pass++) begin
+      foreach (det_settings[setting]) begin
+        symbols = det_settings[setting].symbols;
+
+        // K_det is taken at the rising enable
+        apb_write(ADDR_CTRL, 32'h0);
+        wait_for_state(STATE_IDLE, "IDLE before a new DET_REPS");
+        set_reps(det_settings[setting].det + DET_PULL_REPS + DET_AMP_REPS + int'(REPS_SLACK),
+                 det_settings[setting].det, DET_PULL_REPS, DET_AMP_REPS);
+        apb_write(ADDR_BURST_SYMS, APB_DATA_W'(symbols));
+        apb_write(ADDR_THRESH, APB_DATA_W'(THRESH_DEFAULT));
+        reps = int'(regs[4]);
+        abut_bursts.delete();
+        abut_taken.delete();
+        abut_accepts.delete();
+        abut_sample_at.delete();
+        det_bursts.delete();
+        det_detections.delete();
+        sent.delete();
+        apb_read(ADDR_BURSTS, design_bursts);
+        bursts_before = int'(design_bursts);
+        enable();
+
+        for (int group = 0; group < det_settings[setting].groups; group++) begin
+          // a group's detections take the slot written while STATUS reads SEARCH
+          wait_for_state(STATE_SEARCH, "SEARCH before the next group");
+          slot = int'($urandom % 2);
+          configure(symbols, slot);
+
+          add_noise(0.0, DET_LEAD);
+          start = dmt_uniform(0.0, 1.0);
+          for (int b = 0; b < DET_GROUP_BURSTS; b++) begin
+            abut_burst_t burst;
+            det_burst_t record;
+            base = dmt_wave_length();
+            ppm = dmt_uniform(-100.0, 100.0);
+            chip = 2.0 / (1.0 + ppm * 1e-6);
+            first = real'(base) + start;
+            next = first + real'((reps + 2 + symbols) * CHIPS) * chip + dmt_uniform(0.0, 1.0);
+            count = int'($floor(next)) - base;
+            record.setting = setting;
+            record.pass = pass;
+            record.group = group;
+            record.index = b;
+            record.slot = slot;
+            record.freq = dmt_uniform(-0.004, 0.004);
+            record.ppm = ppm;
+            record.level = (1.0 / 16.0) * (4.0 ** dmt_uniform(0.0, 1.0));
+            record.first_chip = first;
+            if (dmt_wave_burst(int'($urandom), DET_ECN0, record.freq, dmt_uniform(0.0, TWO_PI), ppm,
+                               start, record.level, reps, symbols, count) == 0) begin
+              fail("the waveform does not fit the generator's buffer");
+            end
+            for (int j = 0; j < symbols; j++) begin
+              abut_symbol_t symbol;
+              symbol.burst = abut_bursts.size();
+              symbol.symbol = j;
+              symbol.value = dmt_sent_symbol(j);
+              symbol.last = j == symbols - 1;
+              symbol.slot = slot[0];
+              symbol.k_last = int'($floor(first + real'((reps + 2 + j) * CHIPS + CHIPS - 1) *
+                                          chip)) + ABUT_LOOK_AHEAD;
+              sent.push_back(symbol);
+            end
+            burst.group = group;
+            burst.index = b;
+            burst.symbols = symbols;
+            burst.first_chip = first;
+            burst.chip_period = chip;
+            abut_bursts.push_back(burst);
+            det_bursts.push_back(record);
+            start = next - $floor(next);
+          end
+          add_noise(DET_TAIL_NOISE, DET_TAIL);
+          feed_rest();
+        end
+        wait_for_state(STATE_SEARCH, "SEARCH after the last group");
+        drain(2 * LATENCY);
+
+        // each beat against the symbols sent
+        claimed = new[sent.size()];
+        wrong = new[sent.size()];
+        stray_frames.delete();
+        block_strays = 0;
+        frame_beat = 0;
+        stray_open = 1'b0;
+        foreach (abut_taken[t]) begin
+          abut_beat_t beat;
+          longint expected;
+          int match;
+          int k;
+          beat = abut_taken[t];
+          match = -1;
+          foreach (sent[s]) begin
+            if (sent[s].symbol == frame_beat && abut_accepts.exists(sent[s].k_last)) begin
+              expected = abut_accepts[sent[s].k_last] + longint'(LATENCY);
+              if (beat.cycle > expected - 64 && beat.cycle < expected + 64) match = s;
+            end
+          end
+          expected = beat.cycle - longint'(LATENCY);
+          k = abut_sample_at.exists(expected) ? abut_sample_at[expected] : -1;
+          if (match >= 0 && !claimed[match]) begin
+            claimed[match] = 1'b1;
+            stray_open = 1'b0;
+            if (beat.value != sent[match].value || beat.last != sent[match].last ||
+                beat.slot != sent[match].slot) begin
+              wrong[match] = 1'b1;
+              $display("wrong beat: %s: largest metric at row %0d, tlast %0d, tuser %0d; sent symbol %0d, tlast %0d, tuser %0d",
+                       abut_place(k, reps), beat.value, beat.last, beat.slot, sent[match].value,
+                       sent[match].last, sent[match].slot);
+            end
+          end else begin
+            block_strays++;
+            if (!stray_open) begin
+              stray_frames.push_back($sformatf("beat %0d of a frame at no burst, from %s",
+                                               frame_beat, abut_place(k, reps)));
+            end
+            stray_open = !beat.last;
+          end
+          frame_beat = beat.last ? 0 : frame_beat + 1;
+        end
+
+        // whole bursts, with the detections around each one lost
+        foreach (abut_bursts[b]) begin
+          int beats;
+          beats = 0;
+          sent_values = "";
+          foreach (sent[s]) begin
+            if (sent[s].burst == b) begin
+              if (claimed[s] && !wrong[s]) beats++;
+              sent_values = {sent_values, $sformatf(" %0d", sent[s].value)};
+            end
+          end
+          sent_count[setting]++;
+          if (beats == symbols) begin
+            received[setting]++;
+            continue;
+          end
+          lost[setting]++;
+          next_chip = b + 1 < abut_bursts.size() ? abut_bursts[b+1].first_chip :
+              abut_bursts[b].first_chip + real'((reps + 2 + symbols) * CHIPS) * 2.0;
+          if (det_bursts[b].index == 0) begin
+            level_step = "first of its group";
+          end else begin
+            level_step = $sformatf("%.1f dB against the burst before",
+                                   20.0 * $log10(det_bursts[b].level / det_bursts[b-1].level));
+          end
+          fail($sformatf("DET_REPS %0d, N=%0d, pass %0d, group %0d, burst %0d: %0d of %0d beats right",
+                         det_settings[setting].det, symbols, pass, det_bursts[b].group,
+                         det_bursts[b].index, beats, symbols));
+          $display("lost: DET_REPS %0d, N=%0d, pass %0d, group %0d, burst %0d, first chip at sample %.2f, slot %0d, symbols%s, frequency %.5f (FREQ_EST %0d), %.1f ppm, level %.4f (%s)%s",
+                   det_settings[setting].det, symbols, pass, det_bursts[b].group,
+                   det_bursts[b].index, det_bursts[b].first_chip, det_bursts[b].slot,
+                   sent_values, det_bursts[b].freq,
+                   int'(det_bursts[b].freq * real'(1 << 22)), det_bursts[b].ppm,
+                   det_bursts[b].level, level_step,
+                   det_detections_in(b, next_chip));
+        end
+        foreach (stray_frames[f]) begin
+          fail(stray_frames[f]);
+          $display("stray: DET_REPS %0d, N=%0d, pass %0d: %s", det_settings[setting].det, symbols,
+                   pass, stray_frames[f]);
+        end
+        strays[setting] += block_strays;
+
+        apb_read(ADDR_BURSTS, design_bursts);
+        if (int'(design_bursts) - bursts_before != abut_bursts.size()) begin
+          fail($sformatf("DET_REPS %0d, N=%0d, pass %0d: BURSTS counted %0d for %0d bursts sent",
+                         det_settings[setting].det, symbols, pass,
+                         int'(design_bursts) - bursts_before, abut_bursts.size()));
+        end
+        sent_total += abut_bursts.size();
+        $display("DET_REPS %0d, N=%0d, pass %0d: %0d bursts sent, BURSTS counted %0d, %0d beats at no burst",
+                 det_settings[setting].det, symbols, pass, abut_bursts.size(),
+                 int'(design_bursts) - bursts_before, block_strays);
+      end
+    end
+
+    summary = "";
+    foreach (det_settings[setting]) begin
+      summary = {summary, $sformatf("; DET_REPS %0d N=%0d: %0d of %0d received, %0d lost, %0d beats at no burst",
+                                    det_settings[setting].det, det_settings[setting].symbols,
+                                    received[setting], sent_count[setting], lost[setting],
+                                    strays[setting])};
+    end
+    apb_read(ADDR_BURSTS, design_bursts);
+    $display("RESULT %s: %0d bursts sent, BURSTS %0d%s", test_name, sent_total, design_bursts,
+             summary);
     finish_test();
   endtask
