@@ -153,9 +153,10 @@ repetitions at the same sample phase is ::
 and is kept as S_n = S_(n-128) + Dq_n - Dq_(n - 128 K_det), which is exact
 because every term is an integer. After a received burst the sum is cleared
 (see Burst sequence). It then takes only the products Dq_m with m > n_e +
-254, both of whose correlation windows lie after the burst's end n_e, or
-with m > n_e after an end inside a preamble, and Dq_n, S_(n-128) and
-Dq_(n - 128 K_det) count as zero where their sample is not past that bound.
+251, both of whose correlation windows lie after the last chip of the
+burst that ended at n_e, or with m > n_e after an end inside a preamble, and
+Dq_n, S_(n-128) and Dq_(n - 128 K_det) count as zero where their sample is
+not past that bound.
 The energy covers the same K_det repetitions::
 
     E_n = sum over k = 0 to 64 K_det - 1 of |y_(n - 2 k)|^2
@@ -496,11 +497,13 @@ beat, and stops at its last chip.
 
 Clearing the sum after a burst. Let n_e be the filtered sample that
 completed the chip at which the chip path stopped after a received burst.
-Product Dq_m pairs the correlation window of C_m, filtered samples m - 126
-to m, with that of C_(m-128), samples m - 254 to m - 128. Every product with
-m <= n_e + 254 thus takes at least one sample at or before n_e. When the next
-burst's preamble starts at once, such products pair its first repetition with
-the ended burst's last one and carry the angle of neither burst, and the sum
+That chip's on-time instant t lies in n_e - 3 <= t < n_e - 2 (see Chip timing
+and interpolation). Product Dq_m pairs the correlation window of C_m,
+filtered samples m - 126 to m, with that of C_(m-128), samples m - 254 to
+m - 128, so every product with m <= n_e + 251 takes a sample at or before t.
+When the next burst's preamble starts at once, such products pair its first
+repetition with the ended burst's last one and carry the angle of neither
+burst, and the sum
 still holds the ended burst's own products, those of its marker among them
 when M <= K_det, M being the repetitions run after the marker (N, or 2 when
 N is 1). At a small K_det one or two of these cross the threshold and give a
@@ -508,13 +511,15 @@ wrong theta, and the burst fails the signal test, or the residual rotation
 moves its marker test to a wrong repetition. The sum is therefore cleared at
 n_e: from n_e + 1 on ::
 
-    S_n = sum over j = 0 to K_det - 1 with n - 128 j > n_e + 254 of Dq_(n - 128 j)
+    S_n = sum over j = 0 to K_det - 1 with n - 128 j > n_e + 251 of Dq_(n - 128 j)
 
-which is zero up to n_e + 254. The energy and the held energy run on, and
+which is zero up to n_e + 251. The energy and the held energy run on, and
 crossings count from n_e + 1. A preamble that follows at once is crossed
 once its own products reach the threshold, as a preamble that follows noise
-is, the first of them that of its second repetition with its first, at
-about n_e + 256. A crossing by preamble repetition R - P - K_a - 2 puts the
+is. The first of them, that of its second repetition with its first, peaks
+where the window of C_(m-128) starts at the preamble's first chip, one chip
+after t, at about n_e + 253, and so takes part. A crossing by preamble
+repetition R - P - K_a - 2 puts the
 marker after the last ESTIMATE repetition, which the rule
 R >= K_det + P + K_a + 10 leaves room for.
 
@@ -857,10 +862,10 @@ within the input range.
    * - ``--follow 10:0:10``, the stronger burst at Ec/N0 +10 dB, seed 72,
        5,000
      - 3 = 6e-4
-     - 2 (0, 2)
+     - 1 (0, 1)
      - Repetition 11 or 12 in 99.1 %
    * - ``--det 4``, K_det = 4, GAP = 0, seed 73, 2,000
-     - 1 = 5e-4
+     - 0
      - 1 (0, 1)
      - Repetition 7 or 8 in 96.8 %
    * - ``--corners 1``, worst offsets for both bursts, GAP = 0, seeds 74
@@ -876,6 +881,12 @@ within the input range.
      - 3 = 6e-4
      - 2 (2, 0)
      - Repetition 3 to 7 in 89.8 %, after 15 in 7
+
+All sixteen runs of the two tables were made again with ``--acquire 1``
+once the sum was cleared after every received burst, the stronger one of
+32 symbols included. Every figure came out the same but for seed 72, with
+one marker error fewer, and seed 73, with no missed burst. The chain FER
+column was not run again.
 
 At the worst offsets a burst with no pause after one 10 dB stronger is
 missed in 3.25e-3 of trials, which does not meet the target of 1e-3, against
@@ -935,43 +946,40 @@ Limits
 * The detector's frequency estimate at the operating point has a spread of
   about 0.18 rad a repetition. The acquisition loop removes it during PULL-IN
   and ESTIMATE, and its residual lowers A / sigma at the signal test.
-* A burst that follows at once a received burst with M <= K_det is crossed
-  once its own products refill the cleared sum, while H still holds the
-  energy of the ended burst. At the operating point, after a burst more than 6 dB
-  weaker, it can cross on one or two products, and theta from so few is
-  poor. In a model probe outside the make targets, with bursts of 1 to 6
-  symbols back to back at levels from 1/16 to 1/4 of full scale (seeds 12
-  and 13, 252,000 following bursts), 271 following bursts were lost against
-  240 with the earlier hold of the search, and 38 against 16 of the 31,728
-  that followed a burst more than 6 dB weaker. Bursts of 9 symbols, which
-  neither rule touches, lost 37 of 28,000 (seed 14). At 10 dB the same probe
-  received every burst.
-* The block cannot tell a payload end at a wrong place from the right one.
-  When a short burst is detected too late for its own marker, its payload
-  is taken in the next burst's preamble and ends there, and the clear drops
-  the products of that preamble gathered so far. That burst is then crossed
-  once they refill, one repetition later at 10 dB, and it is lost when the
-  end comes in about its preamble repetition 16 or later at the reset
-  values. In test ``enable_inside_abut`` on seeds 1 to 20 of ``make
-  test-demod-sweep`` every second burst was received whose first the block
-  left by repetition 15, and the one left in repetition 16 was lost. With
-  the earlier hold of the search, a model probe outside the make targets
-  received the second burst only when the first ended by repetition 8 to
-  10.
-* At K_det 2 a crossing can come in the first repetition after a clear, on
-  products whose earlier window is the ended burst's last payload
-  repetition. Their angle is wrong, the signal test fails, and the burst is
-  lost. In a model probe outside the make targets with noiseless bursts of
-  2 symbols back to back at K_det 2, 6 of 300 following bursts were lost,
-  against none with the earlier hold of the search. Clearing until both
-  windows of a product lie after n_e (n_e + 254) received all 300 in a
-  model copy, with crossings about two repetitions later, but that form is
-  not the design.
-* With M = K_det + 1, where nothing is cleared, a crossing on the ended
-  burst's payload products loses the following burst in about 15 % of
-  cases at K_det 2, 8 % at 3, 4 % at 4 and 1 in 300 at 5 and 6 (model
-  probe outside the make targets, noiseless, with the clear, the earlier
-  hold or no rule alike).
+* A burst that follows at once a received burst is crossed once its own
+  products refill the cleared sum, from the end of its second repetition
+  on, while H still holds the energy of the ended burst. After a burst 10 dB
+  stronger it is first detected 10 to 12 repetitions in at the operating
+  point (see Measured performance). In a model probe outside the make
+  targets with noiseless bursts back to back, 12 a group, at levels from
+  1/16 to 1/4 of full scale and at the least R, every following burst was
+  received, about 3,300 at each of 14 settings of K_det from 1 to 15 and N
+  from 1 to 9. At (K_det, N) = (2, 2), (2, 3), (3, 4), (4, 5), (5, 6) and
+  (6, 7) the clear at the end alone, taken only at M <= K_det, lost 38, 391,
+  193, 66, 21 and 8 of them.
+* The preamble test at the end compares each correlation with half a
+  preamble's at the energy E, and E holds the noise as well. It passes with
+  a margin of 4 in power without noise and has none left at a chip Ec/N0 of
+  about -5 dB. An end inside the next preamble that it misses clears the
+  sum up to n_e + 251, and that burst is crossed about two repetitions later
+  than after the clear at the end alone. In a model probe outside the make
+  targets (ENABLE inside a short burst's preamble with a second burst right
+  after it, at the reset values), the second burst was received in the same
+  trials as with the clear at the end alone at 10 dB (561 of the 575 whose
+  first burst ended inside its preamble) and at 0 dB (378 of 390), but at
+  -10 dB in 21 of 58 against 35, the lost ones ending in its preamble
+  repetitions 9 to 14.
+* A right end that the preamble test takes for one inside a preamble
+  clears the sum at the end alone, and the first repetition's products
+  after it, which pair the next preamble with the ended burst, can then
+  cross with a wrong angle at a small K_det. Both correlations of a
+  product of the last repetition must exceed half a preamble's, which a
+  payload repetition reaches only by chance. No right end was so taken in
+  the model probes above (28,800 ends without noise), at 0 dB and -5 dB with
+  K_det 2 and N = 2 (57,600 ends; at 0 dB no following burst was lost of
+  13,200, against 106 of 13,070 with the clear at the end alone taken only
+  at M <= K_det), or at -10 dB with K_det 8 and N = 1, 2, 6 and 9 (14,385
+  ends; 8 of 13,185 following bursts lost, against 10 of 13,183).
 * The default THRESH fires on noise at small K_det. A model probe outside
   the make targets gave 617 and 164 detections in 2e6 samples at level 1/8
   at K_det 2 and 3, 16 at K_det 4 and none at K_det 8, and at K_det 2 lost

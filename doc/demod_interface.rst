@@ -178,7 +178,7 @@ symbol 0, and BURSTS counts it. The threshold is tested again from the
 filtered sample after the one that completed that last chip. After a
 received burst the detector's sum is cleared at the sample n_e that
 completed that last chip: from then on it takes only products whose two
-correlation windows lie after n_e, the first of them at n_e + 255. When a
+correlation windows lie after that chip, the first of them at n_e + 252. When a
 product of the last repetition before the end shows both of its correlations
 at the size of a preamble, the burst ended inside the preamble of the next,
 and the sum takes the products from n_e + 1 on (see the algorithm chapter,

@@ -226,11 +226,12 @@ the samples that have passed cycle 11 since the last aligned one saturates at
 127. At the pulse the last 128 samples up to n_e held an aligned one when the
 flag of n_e itself is set or the counter is below 127. The detector counts
 the samples that pass cycle 11 after n_e in a second counter, which the
-pulse sets to 254 after such an end and to zero after any other, and which
-saturates at 254 + 128 x 15 = 2,174. Reset and a restart set both counters to their
-saturation values. While the count is below 254 the new product enters the
-repetition sum as zero, while it is below 382 the sum read from the phase
-memory does, and while it is below 254 + 128 K_det the leaving product does,
+pulse sets to 251 after such an end and to zero after any other, and which
+saturates at 251 + 128 x 15 = 2,171. Reset and a restart set both counters
+to their saturation values. While the count is below 251 the new product
+enters the repetition sum as zero, while it is below 379 the sum read from
+the phase memory does, and while it is below 251 + 128 K_det the leaving
+product does,
 which gives the algorithm chapter's sum after n_e exactly. Sample n_e itself
 takes the count before the pulse. The three flags are registered from the
 next count, so the adder of cycle 11 waits on no compare. The memories, the

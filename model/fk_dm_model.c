@@ -17,8 +17,9 @@
 #define FREQ_MAX ((1 << 17) - 1)
 #define START_OFFSET 258
 #define HELD_BLOCKS 5
-/* a product whose two windows lie after the end is 2 x 128 - 2 samples past it */
-#define CLEAR_GAP (2 * PHASES - 2)
+/* the end sample completes the last chip three samples after its on-time point, and a product
+   whose two windows lie after that point is more than 2 x 128 - 5 samples past the end */
+#define CLEAR_GAP (2 * PHASES - 5)
 #define CORDIC_GUARD 4
 
 static const int mf_taps[FK_DM_MF_HALF + 1] = {127, 70, -10, -16, 7, 3, -3, 1};

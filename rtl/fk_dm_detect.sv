@@ -30,8 +30,9 @@ module fk_dm_detect
   localparam int unsigned SCALED_W = THRESH_W + ENERGY_W;
   localparam int unsigned RATIO_W = POWER_W + 2;
   localparam int unsigned HELD_BLOCKS = 5;
-  // a product's two windows lie after the end from 2 x 128 - 2 samples on
-  localparam int unsigned CLEAR_GAP = 2 * PHASES - 2;
+  // A product's two windows lie after the on-time point of the burst's last chip, three
+  // samples before the end sample, from 2 x 128 - 4 samples past the end on.
+  localparam int unsigned CLEAR_GAP = 2 * PHASES - 5;
   localparam int unsigned CLEAR_SPAN = CLEAR_GAP + PHASES * REPS_MAX;
   localparam int unsigned CLEAR_W = $clog2(CLEAR_SPAN + 1);
   localparam int unsigned CQ_SQUARE_W = 2 * CQ_W;

@@ -24,7 +24,7 @@ module fk_dm_detect_tb;
   localparam int F_SEARCH_FROM = 15;
   localparam int F_SUM_CLEAR = 16;
   localparam int F_RECEIVED = 17;
-  localparam int CLEAR_GAP = 2 * PHASES - 2;
+  localparam int CLEAR_GAP = 2 * PHASES - 5;
   localparam int FLAG_FILTERED = 1;
   localparam int FLAG_CROSS = 2;
   localparam int FLAG_PEAK = 4;
