@@ -40,7 +40,7 @@ module fk_dm_ctrl_formal
   logic [THRESH_W-1:0] ctrl_detect_thresh;
   logic ctrl_detect_search;
   sample_index_t ctrl_detect_resume_index;
-  logic ctrl_detect_sum_clear;
+  logic ctrl_detect_received_end;
   dm_timing_start_t ctrl_timing_start;
   logic ctrl_timing_ending;
   dm_symbol_info_t ctrl_corr_symbol;
@@ -76,7 +76,7 @@ module fk_dm_ctrl_formal
       .ctrl_detect_thresh      (ctrl_detect_thresh),
       .ctrl_detect_search      (ctrl_detect_search),
       .ctrl_detect_resume_index(ctrl_detect_resume_index),
-      .ctrl_detect_sum_clear   (ctrl_detect_sum_clear),
+      .ctrl_detect_received_end(ctrl_detect_received_end),
       .ctrl_timing_start       (ctrl_timing_start),
       .ctrl_timing_ending      (ctrl_timing_ending),
       .ctrl_corr_symbol        (ctrl_corr_symbol),

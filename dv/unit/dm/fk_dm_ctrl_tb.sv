@@ -693,7 +693,7 @@ module fk_dm_ctrl_tb;
   endtask
 
   // every received burst ends with the pulse to the detector, whatever its length and K_det
-  task automatic test_sum_clear_bounds();
+  task automatic test_received_end_bounds();
     received_burst(8, 8, 16'd2000);
     expect_clear(1'b1, "eight symbols at K_det 8");
     received_burst(9, 8, 16'd12000);
@@ -761,7 +761,7 @@ module fk_dm_ctrl_tb;
     // reset in the middle of a burst restores every register
     reset_block();
     test_reset_values();
-    test_sum_clear_bounds();
+    test_received_end_bounds();
     check(clears == clears_expected, $sformatf(
           "%0d received ends in all, expected %0d", clears, clears_expected));
 
