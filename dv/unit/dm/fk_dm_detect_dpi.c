@@ -20,6 +20,7 @@ enum {
   DETECT_SEARCH_FROM,
   DETECT_SUM_CLEAR,
   DETECT_RECEIVED,
+  DETECT_ALIGNED,
   DETECT_FIELDS
 };
 
@@ -83,6 +84,7 @@ int dm_detect_model_sample(int in_i, int in_q, int64_t *values) {
   /* 0 after an end inside a preamble, 254 otherwise */
   values[DETECT_SUM_CLEAR] = model->burst.sum_clear ? model->sum_end - model->burst.end_sample : -1;
   values[DETECT_RECEIVED] = model->burst.end == FK_DM_END_PAYLOAD;
+  values[DETECT_ALIGNED] = model->last_aligned == det->sample;
   return flags;
 }
 

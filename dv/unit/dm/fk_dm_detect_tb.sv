@@ -7,7 +7,7 @@ module fk_dm_detect_tb;
   localparam int BURST_SYMS = 6;
   localparam int PRE_REPS = 32;
   localparam int END_TO_S11 = 6;
-  localparam int FIELDS = 18;
+  localparam int FIELDS = 19;
   localparam int F_SAMPLE = 0;
   localparam int F_C_RE = 3;
   localparam int F_C_IM = 4;
@@ -24,6 +24,7 @@ module fk_dm_detect_tb;
   localparam int F_SEARCH_FROM = 15;
   localparam int F_SUM_CLEAR = 16;
   localparam int F_RECEIVED = 17;
+  localparam int F_ALIGNED = 18;
   localparam int CLEAR_GAP = 2 * PHASES - 5;
   localparam int FLAG_FILTERED = 1;
   localparam int FLAG_CROSS = 2;
@@ -138,6 +139,7 @@ module fk_dm_detect_tb;
   int gap_expected;
   int clears;
   int inside_ends;
+  int aligned_samples;
   int clear_gap;
   bit clear_seen;
   sample_index_t clear_end;
@@ -230,6 +232,11 @@ module fk_dm_detect_tb;
       end
       if (u_dut.valid_s11) begin
         index = u_dut.index_s11;
+        if (have(index, "aligned flag") && (u_dut.aligned_s11 != (records[index][F_ALIGNED] != 0))) begin
+          mismatch($sformatf("aligned flag of sample %0d %0b, model %0d", index, u_dut.aligned_s11,
+                             records[index][F_ALIGNED]));
+        end
+        if (u_dut.aligned_s11) aligned_samples++;
         if (have(
                 index, "Dq"
             ) && ((longint'(detect_diff_s11.i) != records[index][F_D_RE]) ||
@@ -587,14 +594,15 @@ module fk_dm_detect_tb;
     if (held_tests == 0) mismatch("the held energy decided no threshold test");
     if (clears == 0) mismatch("no burst end cleared the sum");
     if (inside_ends == 0) mismatch("no received end found a preamble before it");
+    if (aligned_samples == 0) mismatch("no aligned sample");
     if (inside_ends == clears) mismatch("every received end found a preamble before it");
     if (cleared_crossings == 0) mismatch("no crossing while a cleared sum filled again");
     $display(
         "fk_dm_detect_tb: seed %0d, %0d samples accepted, %0d samples compared, %0d above threshold, %0d held below it, %0d crossings, %0d peaks, %0d burst ends, %0d mismatches",
         seed, accepted, compared, thresholds, held_tests, crossings, peaks, ends, errors);
     $display(
-        "fk_dm_detect_tb: %0d sum clears, %0d of them at an end inside a preamble, then %0d sums, %0d crossings and %0d peaks compared within 128 K_det samples of the cleared span",
-        clears, inside_ends, cleared_sums, cleared_crossings, cleared_peaks);
+        "fk_dm_detect_tb: %0d sum clears, %0d of them at an end inside a preamble, then %0d sums, %0d crossings and %0d peaks compared within 128 K_det samples of the cleared span; %0d aligned samples",
+        clears, inside_ends, cleared_sums, cleared_crossings, cleared_peaks, aligned_samples);
     if (errors != 0) begin
       $fatal(1, "fk_dm_detect_tb: FAIL");
     end
