@@ -10,3 +10,4 @@ rtl/check/fk_dm_out_check.sv
 rtl/check/fk_demod_check.sv
 rtl/check/fk_demod_cover.sv
 rtl/check/fk_dm_decide_cover.sv
+rtl/check/fk_dm_detect_cover.sv
