@@ -495,18 +495,17 @@ When N is 1, symbol 0 is found only after its last chip, so the chip path
 runs one more repetition, which is despread by p as in MARKER and gives no
 beat, and stops at its last chip.
 
-Clearing the sum after a burst. Let n_e be the filtered sample that
-completed the chip at which the chip path stopped after a received burst.
-That chip's on-time instant t lies in n_e - 3 <= t < n_e - 2 (see Chip timing
-and interpolation). Product Dq_m pairs the correlation window of C_m,
-filtered samples m - 126 to m, with that of C_(m-128), samples m - 254 to
-m - 128, so every product with m <= n_e + 251 takes a sample at or before t.
-When the next burst's preamble starts at once, such products pair its first
-repetition with the ended burst's last one and carry the angle of neither
-burst, and the sum
+Clearing the sum after a burst. Let n_e be the filtered sample that completed
+the chip at which the chip path stopped after a received burst. That chip's
+on-time instant t lies in n_e - 3 <= t < n_e - 2 (see Chip timing and
+interpolation). Product Dq_m pairs the correlation window of C_m, filtered
+samples m - 126 to m, with that of C_(m-128), samples m - 254 to m - 128, so
+every product with m <= n_e + 251 takes a sample at or before t. When the next
+burst's preamble starts at once, such products pair its first repetition with
+the ended burst's last one and carry the angle of neither burst, and the sum
 still holds the ended burst's own products, those of its marker among them
-when M <= K_det, M being the repetitions run after the marker (N, or 2 when
-N is 1). At a small K_det one or two of these cross the threshold and give a
+when M <= K_det, M being the repetitions run after the marker (N, or 2 when N
+is 1). At a small K_det one or two of these cross the threshold and give a
 wrong theta, and the burst fails the signal test, or the residual rotation
 moves its marker test to a wrong repetition. The sum is therefore cleared at
 n_e: from n_e + 1 on ::
@@ -514,14 +513,13 @@ n_e: from n_e + 1 on ::
     S_n = sum over j = 0 to K_det - 1 with n - 128 j > n_e + 251 of Dq_(n - 128 j)
 
 which is zero up to n_e + 251. The energy and the held energy run on, and
-crossings count from n_e + 1. A preamble that follows at once is crossed
-once its own products reach the threshold, as a preamble that follows noise
-is. The first of them, that of its second repetition with its first, peaks
-where the window of C_(m-128) starts at the preamble's first chip, one chip
-after t, at about n_e + 253, and so takes part. A crossing by preamble
-repetition R - P - K_a - 2 puts the
-marker after the last ESTIMATE repetition, which the rule
-R >= K_det + P + K_a + 10 leaves room for.
+crossings count from n_e + 1. A preamble that follows at once is crossed once
+its own products reach the threshold, as a preamble that follows noise is. The
+first of them, that of its second repetition with its first, peaks where the
+window of C_(m-128) starts at the preamble's first chip, one chip after t, at
+about n_e + 253, and so takes part. A crossing by preamble repetition
+R - P - K_a - 2 puts the marker after the last ESTIMATE repetition, which the
+rule R >= K_det + P + K_a + 10 leaves room for.
 
 Preamble at the end. A burst detected too late for its own marker can take
 its payload in the next burst's preamble and end there, at a place that its
@@ -534,20 +532,23 @@ with n_e - 128 < m <= n_e ::
     16 K_det (Re(Cq_m)^2 + Im(Cq_m)^2) > E_m  and
     16 K_det (Re(Cq_(m-128))^2 + Im(Cq_(m-128))^2) > E_m
 
-that is, when both correlations of a product of the last repetition before
-the end are more than half as large as those of a preamble at the energy
-E_m. For a noiseless preamble of chip amplitude a at the right phase, C is
-64 a, Cq about 4 a and E about 64 K_det a^2, so 16 K_det abs(Cq)^2 is 4 E.
-A payload repetition correlates with p to a fraction of that at any phase,
-so a product of a right end that pairs a payload repetition with anything
-stays below the test. When N is 1 the chip path's last repetition can
-already be the next preamble's first, but its product pairs it with payload
-symbol 0. The test and E are taken at every sample, in every state. The
-products before n_e are dropped in this case too, because when the end lies
-in one of the next preamble's first K_det repetitions they reach back into
-the ended burst, its marker among them. The end of a false detection does
-not clear the sum, so that a preamble on which the detection was made too
-early is crossed again as soon as it can be.
+that is, when both correlations of a product of the last repetition before the
+end are more than half as large as those of a preamble at the energy E_m. For
+a noiseless preamble of chip amplitude a at the right phase, C is 64 a, Cq
+about 4 a and E about 64 K_det a^2, so 16 K_det abs(Cq)^2 is 4 E. A payload
+repetition correlates with p to a fraction of that at any phase, so a product
+of a right end that pairs a payload repetition with anything stays below the
+test while E holds the payload's energy. When N is 1 the chip path's last
+repetition can already be the next preamble's first, and its product pairs it
+with payload symbol 0. At K_det 1, E then covers that first preamble
+repetition alone, so after a burst much stronger than the next one the test
+can pass on payload symbol 0; the clear at the end alone then keeps out the
+product of that pair, which is the one at or before n_e. The test and E are
+taken at every sample, in every state. The products before n_e are dropped in
+this case too, because when the end lies in one of the next preamble's first
+K_det repetitions they reach back into the ended burst, its marker among them.
+The end of a false detection does not clear the sum, so that a preamble on
+which the detection was made too early is crossed again as soon as it can be.
 
 Metrics
 -------
@@ -947,16 +948,16 @@ Limits
   about 0.18 rad a repetition. The acquisition loop removes it during PULL-IN
   and ESTIMATE, and its residual lowers A / sigma at the signal test.
 * A burst that follows at once a received burst is crossed once its own
-  products refill the cleared sum, from the end of its second repetition
-  on, while H still holds the energy of the ended burst. After a burst 10 dB
-  stronger it is first detected 10 to 12 repetitions in at the operating
-  point (see Measured performance). In a model probe outside the make
-  targets with noiseless bursts back to back, 12 a group, at levels from
-  1/16 to 1/4 of full scale and at the least R, every following burst was
-  received, about 3,300 at each of 14 settings of K_det from 1 to 15 and N
-  from 1 to 9. At (K_det, N) = (2, 2), (2, 3), (3, 4), (4, 5), (5, 6) and
-  (6, 7) the clear at the end alone, taken only at M <= K_det, lost 38, 391,
-  193, 66, 21 and 8 of them.
+  products refill the cleared sum, the first of them that of its second
+  repetition with its first, while H still holds the energy of the ended
+  burst. After a burst 10 dB stronger it is first detected 10 to 12
+  repetitions in at the operating point (see Measured performance). In a
+  model probe outside the make targets with noiseless bursts back to back,
+  12 a group, at levels from 1/16 to 1/4 of full scale and at the least R,
+  every following burst was received, 3,300 at each of 14 settings of
+  K_det from 1 to 15 and N from 1 to 9. At (K_det, N) = (2, 2), (2, 3),
+  (3, 4), (4, 5), (5, 6) and (6, 7) the earlier rule, a clear at the end
+  alone taken only at M <= K_det, lost 38, 391, 193, 66, 21 and 8 of them.
 * The preamble test at the end compares each correlation with half a
   preamble's at the energy E, and E holds the noise as well. It passes with
   a margin of 4 in power without noise and has none left at a chip Ec/N0 of
@@ -965,21 +966,23 @@ Limits
   than after the clear at the end alone. In a model probe outside the make
   targets (ENABLE inside a short burst's preamble with a second burst right
   after it, at the reset values), the second burst was received in the same
-  trials as with the clear at the end alone at 10 dB (561 of the 575 whose
-  first burst ended inside its preamble) and at 0 dB (378 of 390), but at
-  -10 dB in 21 of 58 against 35, the lost ones ending in its preamble
-  repetitions 9 to 14.
+  trials as with the earlier rule at 10 dB (561 of the 575 whose first
+  burst ended inside its preamble) and at 0 dB (378 of 390), but at -10 dB
+  in 26 of 58 against 35, the lost ones ending in its preamble repetitions
+  9 to 14.
 * A right end that the preamble test takes for one inside a preamble
   clears the sum at the end alone, and the first repetition's products
   after it, which pair the next preamble with the ended burst, can then
   cross with a wrong angle at a small K_det. Both correlations of a
   product of the last repetition must exceed half a preamble's, which a
-  payload repetition reaches only by chance. No right end was so taken in
-  the model probes above (28,800 ends without noise), at 0 dB and -5 dB with
-  K_det 2 and N = 2 (57,600 ends; at 0 dB no following burst was lost of
-  13,200, against 106 of 13,070 with the clear at the end alone taken only
-  at M <= K_det), or at -10 dB with K_det 8 and N = 1, 2, 6 and 9 (14,385
-  ends; 8 of 13,185 following bursts lost, against 10 of 13,183).
+  payload repetition reaches only by chance while E holds its energy. In
+  the model probes above no right end was so taken but at K_det 1 with N =
+  1, where 112 of 3,600 were, after bursts stronger than the next; none of
+  the following bursts was lost there. None was taken at 0 dB and -5 dB
+  with K_det 2 and N = 2 (57,600 ends; at 0 dB no following burst was lost
+  of 39,600, against 106 of 13,070 with the earlier rule), or at -10 dB
+  with K_det 8 and N = 1, 2, 6 and 9 (14,386 ends; 7 of 13,186 following
+  bursts lost, against 10 of 13,183).
 * The default THRESH fires on noise at small K_det. A model probe outside
   the make targets gave 617 and 164 detections in 2e6 samples at level 1/8
   at K_det 2 and 3, 16 at K_det 4 and none at K_det 8, and at K_det 2 lost

@@ -218,10 +218,11 @@ the pulse comes in the cycle in which the filtered sample n_e that completed
 that chip is in cycle 11 of the detector, and any later sample is in cycle 10
 or before.
 
-The detector decides there whether to clear. In cycle 10 it squares cq and
+The detector decides there how far to clear. In cycle 9 it squares cq and
 the cq of one repetition earlier, each with two 12 x 12 multipliers, and in
-cycle 11 it compares 16 K_det times each square with the energy of the
-sample; a sample whose two products both exceed it is aligned. A counter of
+cycle 10 it compares 16 K_det times each square with the energy of the
+sample, so that the flag of a sample is ready when the sample is in cycle
+11; a sample whose two products both exceed the energy is aligned. A counter of
 the samples that have passed cycle 11 since the last aligned one saturates at
 127. At the pulse the last 128 samples up to n_e held an aligned one when the
 flag of n_e itself is set or the counter is below 127. The detector counts

@@ -1093,13 +1093,12 @@ those fixes.
        + 1 all forms lose following bursts at K_det 2 to 6; and text that
        still described the hold.
      - Serious
-     - Not fixed. The stale text was mended, and the losses at K_det 2 and
-       the ones at M = K_det + 1 are listed limits. A clear until both windows of a
-       product lie after the end received all 300 in a model copy but is
-       not the design. The detector's testbench clears at K_det 4 and 6
-       only. A marker taken one repetition early with N <= 2, and a
-       timeout after a missed marker, can leave marker products in the
-       sum, which was reasoned and not probed.
+     - Fixed by row 63. The stale text was mended at the time, and the
+       losses at K_det 2 and at M = K_det + 1 were listed limits until
+       row 63. A timeout after a missed marker ends falsely and can leave
+       marker products in the sum, which was reasoned and not probed; after
+       a received end row 63 drops every product with a window at or
+       before the end.
      - ``make test-demod`` and ``make test-demod-sweep`` (580 passed). The
        review's probes and testbench copies were run outside the make
        targets and are not part of the project.
@@ -1133,3 +1132,57 @@ those fixes.
        netlists, ``make synth`` and the hazard proof. The review's probes
        and testbench copies were run outside the make targets and are not
        part of the project.
+   * - 63
+     - Bursts back to back at DET_REPS 2 to 6. After a received burst the
+       clear of row 60 still let through the products Dq_m with n_e < m <=
+       n_e + 251, which pair the next preamble's first repetition with the
+       ended burst's last one, and with M > K_det nothing was cleared at all.
+       At K_det 2 with N = 2, near-noiseless bursts at the reset THRESH and
+       the least R, such products crossed in the next burst's first
+       repetition with a wrong theta: the burst failed the signal test, was
+       crossed again about 17 repetitions in, too late for its marker, and
+       beats of symbols never sent came out. ``abut_det_reps`` lost 5 to
+       13 of its 504 bursts on every seed of ``make test-demod-sweep``
+       (184 in all, 231 beats at no burst), most at (K_det, N) = (2, 2) and
+       (4, 5). The algorithm chapter and the model had the same fault.
+       A review of the first form of the mend, which kept the whole sum
+       after an end inside a preamble and cleared to n_e + 254 otherwise,
+       found that keeping the sum lost the next burst when the end lay in
+       one of its first repetitions (``enable_inside_abut``, seed 5), that
+       ``late_detect``'s weak burst came up to a repetition later after the
+       16-symbol burst that is now cleared, that the control's formal
+       harness still named the old port, that the preamble test has no
+       margin below about -5 dB, that at K_det 1 a right end can pass the
+       test, that the detector's testbench did not compare the aligned flag
+       (a factor of 8 for 16, a window one sample short and the end
+       sample's flag left out survived on copies), four mutant rows that
+       had moved, and stale text and figures. The bound at n_e + 254 also
+       dropped the first product of a preamble that follows at once, which
+       peaks at about n_e + 253, because n_e comes three samples after the
+       last chip's on-time point.
+     - Serious
+     - After every received burst the sum takes only the products whose two
+       windows lie after the on-time point of the burst's last chip (m >
+       n_e + 251), so that a preamble that follows at once enters with its
+       first product. ``late_detect`` then gave 6 or 7 repetitions at 0 and
+       100 samples, as before, and 5 to 7 at 200, one repetition later than
+       before on one seed. When a product of the last repetition up to n_e has both
+       correlations above half a preamble's at the sample's energy, the end
+       lay inside the next preamble, and the sum takes the products from
+       n_e + 1 on. The control sends every received end; the detector
+       decides the span. The harness, the mutant rows, the text and the
+       figures were mended, and the detector's testbench compares the
+       aligned flag of every sample and the span of every end. Not mended:
+       the preamble test's loss of margin in noise, by which an end inside
+       a preamble at -10 dB is taken for a right one and the next burst is
+       crossed about two repetitions later (a model probe received 26 of
+       58 such bursts against 35 with the earlier rule), and the window's
+       edges, which no test reaches. Both are listed limits.
+     - ``make test-demod-sweep`` with ``abut_det_reps``, ``short_abut``,
+       ``short_abut_reps``, ``enable_inside_abut`` and ``late_detect``,
+       ``make dm-test-detect``, ``make dm-test-ctrl``, the control's proof
+       and cover of ``make formal``, the
+       sixteen follow-on runs of ``make dmfer`` with ``--acquire 1``, and
+       the demodulator's targets of ``make pnr``. The review's probes and
+       testbench copies, and the model probes of the limits, were run
+       outside the make targets and are not part of the project.

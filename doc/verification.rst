@@ -1592,6 +1592,38 @@ Results
        below, and after a false detection the burst at 100 samples was
        first detected 17 or 18 repetitions in (its marker one repetition
        late on 7 seeds) and at 400 samples 14 or 15, as before.
+   * - ``make test-demod-sweep`` (seeds 1 to 20, 30 tests each), with the
+       clear after every received burst up to n_e + 251, or up to n_e after
+       an end inside a preamble
+     - 600 of 600 passed, no listed known issue. The runs compared 693,815
+       repetitions and symbols, 20,195 detections (1,786 of them false) and
+       190,731 beats, 189,971 of them at exactly T_in + 57 with the buffer
+       empty and 80 later behind pending beats, none early.
+       ``abut_det_reps`` received all 504 of its bursts on every seed, with
+       BURSTS 504 and no beat at no burst. ``short_abut`` and
+       ``short_abut_reps`` received every burst whole on every seed.
+       ``enable_inside_abut`` gave the same counts as with the clear of the
+       row above: the second burst received in all 1,533 checked trials, in
+       7 of the 119 that left the first later, and in 532 of the 748 whose
+       first gave no beat. ``late_detect`` gave the first detections of the
+       table below, every weak burst received; after a false detection the
+       figures are those of the row above. ``short_gap`` received the second
+       burst at 50, 150 and 300 samples on every seed.
+   * - ``make test-demod-sweep DEMOD_TB_TESTS=abut_det_reps`` (seeds 1 to
+       20), with the clear of the row before the last, the test listed as a
+       known issue
+     - Failed on all 20 seeds, with the design equal to the model on every
+       record: 5 to 13 of the 504 bursts lost a seed, 184 in all, with 231
+       beats at no burst. Of the bursts that followed another at once, 86 of
+       3,520 were lost at (K_det, N) = (2, 2), 88 of 3,520 at (4, 5), 9 of
+       1,320 at (5, 6) and 1 of 880 at (6, 7). 160 losses began with a
+       crossing in the burst's own preamble repetition 0, 155 of them
+       failing the signal test, and the next crossing came at repetition
+       17 to 24; the other 24 followed a late detection of the burst before.
+       Seed 1: at (2, 2), burst 9 of group 3 (symbols 17 and 17, frequency
+       offset -5,660 in FREQ_EST units) was crossed at its repetition 0
+       with FREQ_EST 3,995, failed the signal test, was crossed again at
+       repetition 17 and took its payload in the next burst's repetition 6.
    * - ``make test-demod-sweep DEMOD_TB_TESTS=enable_inside_abut`` (seeds
        1 to 20), with the hold after a burst
      - Failed on all 20 seeds. The second burst was lost in 2 to 17 of the
@@ -1699,7 +1731,10 @@ In the twelve trials of ``late_detect`` after a stronger burst, every burst
 at 1/16 was received on every seed (240 trials), with no detection between
 the two bursts. The repetition of its first detection falls from 6 or 7
 next to the stronger burst to 2 at 1,500 samples, as the stronger burst's
-energy leaves E_n and H.
+energy leaves E_n and H. The table is of the clear after every received
+burst. With the earlier clear, which left the sum of the 16-symbol burst
+uncleared, the first detections at 0, 100 and 200 samples were 6 (8) and
+7 (12), 6 (10) and 7 (10), and 5 (3) and 6 (17), and the others the same.
 
 .. list-table:: First detection of the weaker burst, ``late_detect``, seeds 1 to 20
    :header-rows: 1
@@ -1707,11 +1742,11 @@ energy leaves E_n and H.
    * - Offset from the stronger burst's last chip (samples)
      - Preamble repetition of the first detection (seeds)
    * - 0
-     - 6 (8), 7 (12)
+     - 6 (5), 7 (15)
    * - 100
-     - 6 (10), 7 (10)
+     - 6 (13), 7 (7)
    * - 200
-     - 5 (3), 6 (17)
+     - 5 (1), 6 (18), 7 (1)
    * - 300
      - 5 (14), 6 (6)
    * - 400
@@ -1893,13 +1928,15 @@ and three saturations that no input at the block's ports can make act
 The annotated sources are written to ``build/coverage/annotated-demod/``.
 
 The cover points are ``cover property`` statements in
-``rtl/check/fk_demod_cover.sv``, bound to ``fk_demod``, and
-``rtl/check/fk_dm_decide_cover.sv``, bound to the decision unit, both listed
-in ``rtl/fk_demod_check.f``. The first sees the ports and the unit interfaces
+``rtl/check/fk_demod_cover.sv``, bound to ``fk_demod``,
+``rtl/check/fk_dm_decide_cover.sv``, bound to the decision unit, and
+``rtl/check/fk_dm_detect_cover.sv``, bound to the detector, all listed in
+``rtl/fk_demod_check.f``. The first sees the ports and the unit interfaces
 of the top level. It decides the refusals from the APB port and from copies of
 CTRL.ENABLE and the four repetition registers that it keeps from the writes
 taken, and a refusal point is hit only by a write that breaks that rule alone.
-The second sees the register that selects the job of the shared CORDIC.
+The second sees the register that selects the job of the shared CORDIC,
+and the third the received end and the detector's preamble verdict.
 
 .. list-table:: Demodulator cover points
    :header-rows: 1
@@ -1931,6 +1968,10 @@ The second sees the register that selects the job of the shared CORDIC.
    * - ``c_job_<job>``, ``c_<job>_to_<job>``
      - Each CORDIC job (none, the sum S, the peak correlation, the phase error,
        Z) and each change between them.
+   * - ``c_end_cleared``, ``c_end_inside_preamble``
+     - A received burst's end after which the detector clears its sum up to
+       n_e + 251, and one that it finds inside the next preamble and clears
+       up to n_e alone.
 
 Two transitions are listed as gaps in ``dv/coverage/cover_points.txt``,
 ESTIMATE to SEARCH and ESTIMATE to IDLE. A burst ends early at a last chip

@@ -197,14 +197,18 @@ then restructured for timing with no cycle changed, and tests were added
 for short bursts, bursts after a stronger one, the marker test's bounds and
 the demodulator's saturations. The code slot tables now take each write
 one cycle after its access phase, from registers that reset cannot reach,
-so that a reset at any instant leaves every entry old or new. After a
-received burst whose marker is still in the detector's sums, the
-demodulator now clears the detector's repetition sum, so that short bursts sent back to back are
-received. The CN store now registers its read data at the end of S0 from a
-read made one cycle ahead, so that `make synth` keeps its layout margin on
-gf64, and `make pnr` lays out every unit of the gf64 top. On this tree
-`make synth` and `make pnr` both passed on a clean clone. Each table
-says which figures were measured again on this tree.
+so that a reset at any instant leaves every entry old or new. The CN store
+now registers its read data at the end of S0 from a read made one cycle
+ahead, so that `make synth` keeps its layout margin on gf64, and `make pnr`
+lays out every unit of the gf64 top; both passed on a clean clone of the
+previous tree, whose decoder RTL this tree keeps unchanged. After every
+received burst the demodulator now clears the detector's repetition sum
+until both correlation windows of a product lie after the burst's last
+chip, or at the end alone when the end lies inside the next preamble, so
+that bursts sent back to back are received at every DET_REPS. On this tree
+the demodulator's synthesis and its targets of `make pnr` were run again,
+and the decoder's were not. Each table says which figures were measured
+again on this tree.
 
 ### Decoder
 
@@ -274,9 +278,10 @@ ns (gf32) and +0.11 ns (gf64).
 
 The layout runs of `make pnr` are at 96 MHz, with the slow (1.08 V, 125 C)
 and fast (1.32 V, -55 C) corners on the extracted parasitics. Cells are
-without fill and decap cells. Every figure below comes from one `make -j2
-pnr` on a clean clone of this tree, beside other jobs, so its run times are
-upper figures. It laid out every block in 44 minutes and stopped on the LLR
+without fill and decap cells. Every figure of the decoder below comes from
+one `make -j2 pnr` on a clean clone of the previous tree, whose decoder RTL,
+constraints and layout scripts this tree keeps, beside other jobs, so its
+run times are upper figures. It laid out every block in 44 minutes and stopped on the LLR
 update's equivalence check, which the full disk left without an answer. A
 plain `make pnr` in the same clone, with space freed, then ran that check
 and the gate-level tests again and passed. The layout check also counts the
@@ -344,12 +349,13 @@ and the demodulator's sweep, which set the run's length.
 | Figure | Result | Target |
 | --- | --- | --- |
 | Model self-test (`make dm-model-test`): strong bursts at several offsets give the sent symbols, a burst at the operating point decodes through the gf64 decoder model, noise alone gives no beat, each inequality of the marker test decides alone at its bound | 41 passed, 0 failed, 1 listed known issue (the second operating-point burst, which the decoder loses at its offset of 1) | |
-| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 85,782 samples and 19 peaks (215 threshold tests decided by the held energy, 9 clears of the sum, with 6,569 sums, 4 crossings and 4 peaks within 128 K_det samples after them), timing 8,629 strobes, carrier 8,960 chips (256 at the corners of the range, clamped by the derotator), correlator 3,042 checks (42 markers found in 104 tests, 90 of them at a bound of one inequality), decision 72,123 checks, output 1,448 checks, back end together 1,680 checks, control 1,623 checks | |
-| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-sweep`, seed 7, the seed of `make test-demod-top`) | 29 of 29 passed | |
-| The same on seeds 1 to 20 (`make test-demod-sweep`) | 580 passed, 0 failed, no listed known issue; 395,877 symbols, 10,152 detections (1,832 false) and 148,475 beats compared | |
+| Unit testbenches, against the model but for the control unit (`make test-demod`) | 0 mismatches: front end 21,515 filtered samples, detector 123,269 samples and 27 peaks (214 threshold tests decided by the held energy, 18 clears of the sum, 2 of them after an end inside a preamble, with 13,983 sums, 7 crossings and 7 peaks within 128 K_det samples after the cleared span), timing 8,629 strobes, carrier 8,960 chips (256 at the corners of the range, clamped by the derotator), correlator 3,042 checks (42 markers found in 104 tests, 90 of them at a bound of one inequality), decision 72,123 checks, output 1,448 checks, back end together 1,680 checks, control 1,626 checks | |
+| Top-level tests, every symbol, detection and beat compared with the model (`make test-demod-sweep`, seed 7, the seed of `make test-demod-top`) | 30 of 30 passed | |
+| The same on seeds 1 to 20 (`make test-demod-sweep`) | 600 passed, 0 failed, no listed known issue; 693,815 symbols, 20,195 detections (1,786 false) and 190,731 beats compared | |
 | Short bursts back to back, each with its own carrier offset, clock offset and level, every beat checked against the symbols sent (`make test-demod-sweep`, tests `short_abut` and `short_abut_reps`, seeds 1 to 20) | every burst received whole, no beat at no burst, no symbol error: 48 bursts of 1 to 6 symbols a run at the reset values, and 32 of 1, 2, 3 and 6 symbols at PRE_REPS 33, DET_REPS 15, PULL_REPS 4, AMP_REPS 4 | |
+| Near-noiseless bursts back to back at (DET_REPS, BURST_SYMS) = (2, 2), (4, 5), (5, 6) and (6, 7), PULL_REPS 6, AMP_REPS 8 and the least PRE_REPS, at the reset THRESH (`make test-demod-sweep`, test `abut_det_reps`, seeds 1 to 20) | all 504 bursts of a run received whole on every seed, BURSTS 504, no beat at no burst (before the clear after every received burst: 5 to 13 lost a seed, 184 in all, with 231 beats at no burst) | |
 | ENABLE set inside a short burst's preamble with a second burst directly after it (`make test-demod-sweep`, test `enable_inside_abut`, 120 trials a seed, N = 1 to 4, seeds 1 to 20) | The second burst was received whole in all 1,533 trials in which the block left the first before the second's preamble repetition 14, which the test requires. Of the 119 trials that left it later, 7 received it, and of the 748 in which the first burst gave no beat (its detection ended false), 532 | |
-| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 147,715 such beats, none early (80 more were later, behind pending beats) | 57 cycles, the specification's |
+| Latency of a beat that finds the output buffer empty, from the last input sample it needs (`make test-demod-sweep`) | 57 cycles on all 189,971 such beats, none early (80 more were later, behind pending beats) | 57 cycles, the specification's |
 | Chain test, `fk_demod` into the gf64 decoder against both models (`make test-chain`, SEED = 11) | `op`, `strong`, `reset`, `backtoback`, `powerup` and `fer` (two bursts at 1.6 dB) passed, 0 mismatches on every link beat and output frame, every link beat 57 cycles after its last sample, 0 marker errors; worst latency from the link's `tlast` to the first output beat 1,081 cycles | |
 | Chain on the model of release 1.1, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 49 to 52 at 1.5 dB, 41 to 44 at 1.6 dB, 45 to 48 at 1.7 dB) | FER 4.38e-2, 9.75e-3 and 3.25e-3; FER 1e-2 at 1.60 dB against 1.43 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`), a loss of 0.17 dB; 6, 3 and 3 bursts missed | loss of 1.0 dB or less at 20,000 bursts a point |
 | Chain on the model of this tree, random offsets, 20,000 bursts a point in four runs of 5,000 (`make dmfer EBN0=x FRAMES=5000 DMFER_SEED=s`, seeds 73, 76, 79 and 82 at 1.4 dB, 71, 74, 77 and 80 at 1.5 dB, 72, 75, 78 and 81 at 1.6 dB) | FER 6.92e-2, 1.38e-2 and 3.55e-3; FER 1e-2 at 1.52 dB against 1.29 dB for the decoder on ideal metrics (`make fer VARIANT=gf64`, offset 1), a loss of 0.23 dB; 11, 5 and 5 bursts missed, all at the signal test; marker at a wrong repetition in 6, 5 and 2 bursts | loss of 1.0 dB or less at 20,000 bursts a point |
@@ -363,23 +369,23 @@ and the demodulator's sweep, which set the run's length.
 
 | Figure (`make synth`, slow corner, 96 MHz) | fk_demod | Target |
 | --- | --- | --- |
-| Worst setup slack after repair, layout estimate, against the clock | +1.21 ns (release 1.1: +1.23 ns) | 0 or more, with 1 ns left for layout |
-| Worst setup slack before repair, with the 1 ns margin held back | -1.46 ns (timing interpolator, `window_s6` to `t1_part_s7`) | |
+| Worst setup slack after repair, layout estimate, against the clock | +1.20 ns (release 1.1: +1.23 ns) | 0 or more, with 1 ns left for layout |
+| Worst setup slack before repair, with the 1 ns margin held back | -1.86 ns (timing interpolator, `window_s6` to `t1_part_s7`) | |
 | Critical path after repair | the correlator's timing error sum (`term_negative_q` to `timing_sum_q`) | |
-| Cells (registers), area, macros | 159 k (19.0 k), 4.17 mm², 20 x 2P 256x32 | |
-| Run time on 8 threads, peak memory | 21 s, 0.75 GB | |
+| Cells (registers), area, macros | 161 k (19.1 k), 4.20 mm², 20 x 2P 256x32 | |
+| Run time on 8 threads, peak memory | 34 s on a loaded machine, 0.77 GB | |
 
 | Figure (`make pnr`, 96 MHz) | fk_demod, whole | Target |
 | --- | --- | --- |
-| Cells (registers), SRAM macros | 179 k (19.0 k), 20 x 2P 256x32 | |
-| Cell area, of which macros; die | 4.33 mm², 1.93 mm²; 2.80 x 2.80 mm | |
+| Cells (registers), SRAM macros | 181 k (19.1 k), 20 x 2P 256x32 | |
+| Cell area, of which macros; die | 4.34 mm², 1.93 mm²; 2.81 x 2.81 mm | |
 | Unrouted nets, router violations, wiring faults | 0, 0, 0 | 0, 0, 0 |
-| Worst setup slack, slow / fast | +1.99 / +5.19 ns | 0 or more |
-| Worst hold slack, slow / fast | +0.17 / +0.12 ns | 0 or more |
-| Worst recovery / removal slack of the reset tree, slow / fast | +2.56 / +1.09, +7.16 / +0.44 ns | 0 or more |
-| Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 63,948 compare points, 20 macros at their pins | proved |
-| Flow run time, largest step's memory | 5 minutes on a loaded machine, 1.6 GB; the second equivalence step 7 s on 8 threads | |
-| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 82 s with a 2 s compile, 0.4 GB; 1,953 beats compared | one top-level test |
+| Worst setup slack, slow / fast | +1.68 / +5.09 ns (slow: the detector's new squares, `cq_s9` to `cq_square_s10`) | 0 or more |
+| Worst hold slack, slow / fast | +0.19 / +0.13 ns | 0 or more |
+| Worst recovery / removal slack of the reset tree, slow / fast | +5.11 / +1.71, +8.22 / +0.71 ns | 0 or more |
+| Equivalence of the routed netlist with its RTL | proved in two steps: the synthesized netlist against the RTL, 6,582 compare points, and the routed netlist against the synthesized one, 64,197 compare points, 20 macros at their pins | proved |
+| Flow run time, largest step's memory | 6 minutes on a loaded machine, 1.7 GB; the equivalence steps 86 s and 8 s on 8 threads | |
+| Test `random` on the synthesized netlist, started from X (`make gls-dm`, seed 7) | passed, 376,449 cycles, 79 s with a 2 s compile on a loaded machine, 0.5 GB; 1,953 beats compared | one top-level test |
 | Control outputs known from the first clock edge to the first handshake (`make gls-dm`) | 4 edges in reset and 7 after release, all known | all known |
 
 Every figure of the demodulator above was measured on the RTL and model of
@@ -389,13 +395,14 @@ after noise, and the false detections on noise), which were not run again.
 In those runs each burst follows a restart, and a burst of 1,008 symbols,
 or one stopped at its first beat, has no clear of the sum after it. The
 model's sixteen follow-on runs of the algorithm chapter were run again with
-`--acquire 1` and gave the same output as before the clear, because the
-stronger burst's 32 symbols leave the sum uncleared. The chain FER of seeds
-64 to 67 comes from the chain mode before the clear. The demodulator was
-laid out again for this tree by the `make pnr` run of the decoder's tables
-above, with its two equivalence steps and `make gls-dm`.
+`--acquire 1` after the sum was cleared after every received burst, and
+gave the same output but for seeds 72 and 73 (one marker error and one
+missed burst fewer). The chain FER of seeds 64 to 67 comes from the chain
+mode before that clear. The demodulator was laid out again for this tree
+on its own (its targets of `make pnr`, with its two equivalence steps and
+`make gls-dm`); the decoder's layouts were not run again.
 Its layout synthesizes the decision and output units with their borders kept
-(1.8 % more cells than the flat build of `make synth`), so that the
+(0.7 % more cells than the flat build of `make synth`), so that the
 equivalence check can decide their products.
 
 ## Known issues
@@ -582,42 +589,30 @@ Burst demodulator:
   those 20,000 bursts. The follow-on mode draws the measured burst's level
   from 0.0625 to 0.079 of full scale, so that the stronger one stays within
   1/4, and gives the stronger burst 32 payload symbols.
-- After a received burst of M <= K_det repetitions past its marker (M is
-  BURST_SYMS, or 2 when that is 1) the detector's sum is cleared, and a
-  burst that follows at once is crossed once its own products refill it,
-  while the held energy is still that of the ended burst. At the operating
-  point, after a burst more than 6 dB weaker, it can cross on one or two
-  products with a poor frequency estimate. In a model probe outside the make
-  targets, with bursts of 1 to 6 symbols back to back at levels from 1/16 to
-  1/4 of full scale, 271 of 252,000 following bursts were lost against 240
-  with the earlier hold of the search (38 against 16 of the 31,728 after a
-  burst more than 6 dB weaker), and bursts of 9 symbols, which neither rule
-  touches, lost 37 of 28,000. At 10 dB that probe received every burst.
-- The block cannot tell a payload end at a wrong place from the right one.
-  When a short burst is detected too late for its own marker, its payload
-  ends inside the next burst's preamble, and the clear drops that
-  preamble's products gathered so far, so the burst is crossed one
-  repetition later at 10 dB. It is lost when the end comes in about its
-  preamble repetition 16 or later at the reset values. Test
-  `enable_inside_abut` requires the second burst in every trial whose first
-  the block left before repetition R - P - K_a - 4 (14). On seeds 1 to 20
-  of `make test-demod-sweep` every second burst was received whose first was
-  left by repetition 15, and the one left in repetition 16 was lost. With
-  the earlier hold a model probe outside the make targets received the
-  second burst only when the first ended by repetition 8 to 10.
-- At K_det 2 a crossing can come in the first repetition after a clear, on
-  products whose earlier window is the ended burst's last payload
-  repetition, with a wrong angle, so the burst fails the signal test and is
-  lost. In a model probe outside the make targets with noiseless bursts of
-  2 symbols back to back at K_det 2, 6 of 300 following bursts were lost,
-  against none with the earlier hold. A model copy that clears until both
-  windows of a product lie after the end received all 300, with crossings
-  about two repetitions later, but it is not the design and was not
-  reviewed. With M = K_det + 1, where nothing is cleared, the following
-  burst was lost in about 15 % of cases at K_det 2, 8 % at 3, 4 % at 4 and
-  1 in 300 at 5 and 6, with the clear, the earlier hold or no rule alike
-  (same probe). No top-level test sends bursts back to back at a K_det
-  other than 8 and 15.
+- The detector's preamble test at a burst's end compares each correlation
+  with half a preamble's at the energy, which holds the noise as well, so it
+  has no margin left below a chip Ec/N0 of about -5 dB. An end inside the
+  next burst's preamble that it misses (a burst detected too late for its
+  marker) clears the sum for 251 samples, and that burst is crossed about
+  two repetitions later than after a clear at the end alone. In a model
+  probe outside the make targets with ENABLE set inside a short burst's
+  preamble and a second burst right after it, the second burst was received
+  in the same trials as with the earlier rule at 10 dB and 0 dB, but at
+  -10 dB in 26 of the 58 trials whose first burst ended inside its
+  preamble, against 35. `enable_inside_abut` runs at 10 dB.
+- A right end that the preamble test takes for one inside a preamble clears
+  the sum at the end alone, so at a small K_det the products that pair the
+  next preamble's first repetition with the ended burst can cross with a
+  wrong angle. In model probes outside the make targets this happened only
+  at K_det 1 with N = 1 (112 of 3,600 ends, with no burst lost, since the
+  sum there is the one product); none of about 119,000 other ends, noiseless,
+  at 0 dB and -5 dB with K_det 2 and at -10 dB with K_det 8, was so taken.
+- No test reaches the edges of the preamble test's window (an aligned
+  sample 127 samples before the end, or the end sample itself). In a
+  review, copies of the RTL with a window one sample short or without the
+  end sample's own flag passed the detector's testbench. The testbench now
+  compares the aligned flag of every sample, which does not reach these
+  edges, and the copies were not run again.
 - The end of a false detection does not clear the sum. In a probe outside
   the make targets with the earlier hold, a burst detected late that failed
   the signal test near its end left its marker in the sums, so that the next
