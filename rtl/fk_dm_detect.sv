@@ -474,7 +474,7 @@ module fk_dm_detect
     end
   end
 
-  // both correlations of the product at least half a preamble's at this energy
+  // both correlations of the product more than half a preamble's at this energy
   assign align_scale = ALIGN_SCALE_W'(det_reps_q) << 4;
 
   always_ff @(posedge clk) begin
@@ -531,7 +531,7 @@ module fk_dm_detect
     end
   end
 
-  // terms with a window up to the burst's end read as zero
+  // terms inside the cleared span read as zero
   assign sum_kept_s11 = drop_old_q ? '0 : sum_old_s11;
   assign diff_kept_s11 = drop_new_q ? '0 : diff_s11;
   assign leaving_kept_s11 = drop_leaving_q ? '0 : leaving_s11;
