@@ -333,8 +333,10 @@ static void detector(fk_dm_t *dm) {
   int take = since_end > 0;
   int keep = since_end > PHASES;
   int leave = since_end > span;
-  dm->s_re[phase] = (keep ? dm->s_re[phase] : 0) + (take ? dq_re : 0) - (leave ? dm->dq_re[gone] : 0);
-  dm->s_im[phase] = (keep ? dm->s_im[phase] : 0) + (take ? dq_im : 0) - (leave ? dm->dq_im[gone] : 0);
+  dm->s_re[phase] =
+      (keep ? dm->s_re[phase] : 0) + (take ? dq_re : 0) - (leave ? dm->dq_re[gone] : 0);
+  dm->s_im[phase] =
+      (keep ? dm->s_im[phase] : 0) + (take ? dq_im : 0) - (leave ? dm->dq_im[gone] : 0);
   dm->dq_re[n & (D_RING - 1)] = dq_re;
   dm->dq_im[n & (D_RING - 1)] = dq_im;
 
@@ -343,7 +345,7 @@ static void detector(fk_dm_t *dm) {
   int64_t orr = y_at(dm, n - span, 0), oi = y_at(dm, n - span, 1);
   dm->energy[n & 1] += yr * yr + yi * yi - orr * orr - oi * oi;
 
-  /* both correlations of the product at least half a preamble's at this energy */
+  /* both correlations of the product more than half a preamble's at this energy */
   int64_t scale = (int64_t)16 * dm->regs.det_reps;
   int64_t new_square = (int64_t)cq_re * cq_re + (int64_t)cq_im * cq_im;
   int64_t old_square = old_re * old_re + old_im * old_im;
@@ -377,7 +379,7 @@ static void detector(fk_dm_t *dm) {
   det->crossed = n >= (int64_t)PHASES * (dm->regs.det_reps + 1) && power > level * level;
 }
 
-/* After a received burst the sum takes only products whose two windows lie after its end.
+/* After a received burst the sum takes only products whose two windows lie after its last chip.
    When the last repetition before the end holds a preamble, the end came inside the next
    burst's preamble, and the products after the end, whose windows lie in it, count at once. */
 static void resume_search(fk_dm_t *dm, int received) {
