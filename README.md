@@ -328,21 +328,21 @@ the write-back observation output, both timed through the port delays.
 | Figure | gf32 | gf64 | Target |
 | --- | --- | --- | --- |
 | Line and branch coverage of the design (`make coverage`) | 98.6 % / 99.3 % (291 of 295 lines, 290 of 292 branches) | 98.6 % / 99.0 % (282 of 286, 299 of 302) | 90 % each |
-| The same for the demodulator, from its top-level run and seed sweep, 609 runs (`make coverage`) | 100.0 % / 99.8 % (358 of 358 lines, 497 of 498 branches) | | 90 % each |
+| The same for the demodulator, from its top-level run and seed sweep, 630 runs (`make coverage`) | 100.0 % / 99.8 % (364 of 364 lines, 505 of 506 branches) | | 90 % each |
 | Test-plan cover points hit (`make coverage`) | every point of the decoder, the three of the 7-bit Q' update path included; every point of the demodulator but the two listed gaps | | every point hit or listed |
-| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs and the input buffer's data proofs (twelve runs, all passed) took 10 minutes in the `.ci/run` of this tree | | |
+| Formal proofs (`make formal`) | scoreboard, input frame order and output order and latency, all complete proofs at one small size; the whole run with the demodulator's proofs and the input buffer's data proofs (twelve runs, all passed) took 11 minutes in the `.ci/run` of this tree | | |
 | Mutants (`make mutants`, rows m01 to m39, in the `.ci/run` of this tree) | 26 of 30 killed, 2 proved equivalent (m17, m24), 2 waived (m13, m36) | | at most 2 waived |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | 35 minutes with `CI_JOBS=6` beside the end of a `make pnr` (21 minutes alone on the tree before the CN store's read ahead), 14 of 14 steps passed | | 30 minutes |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | 27 minutes with `CI_JOBS=6` and the machine to itself, 14 of 14 steps passed | | 30 minutes |
 
 The coverage, mutant and CI figures come from one `.ci/run` on a clean clone
-of this tree before its last commits, which change only the README. It ran
+of this tree before its last commit, which changes only the README. It ran
 lint, elab, formal (twelve runs), both decoder builds with their tests (31
 of 31 on each, the extra seeds, the CN unit and the model's self-tests), the
-demodulator's tests and seed sweep (580 passed, no listed known issue), the
-chain tests (6 of 6), coverage and every mutant row, with `CI_JOBS=6` and
-the gate-level tests of a `make pnr` on the machine for part of its
-length. The decoder builds took 29 and 30 minutes beside the mutant builds
-and the demodulator's sweep, which set the run's length.
+demodulator's tests and seed sweep (600 passed, no listed known issue), the
+chain tests (6 of 6), coverage and every mutant row (55 killed, 6 survived
+as listed), with `CI_JOBS=6`. The decoder builds took 19 and 20 minutes
+beside the mutant builds and the demodulator's sweep, which set the run's
+length.
 
 ### Burst demodulator
 
@@ -409,11 +409,12 @@ equivalence check can decide their products.
 
 Each line gives the issue and its reason. Nothing listed here fails CI.
 
-- `.ci/run` took 35 minutes on this tree with `CI_JOBS=6` and a layout run's
-  gate-level tests on the machine for part of it, past the half hour asked
-  for. On the tree before it took 21 minutes with the machine to itself, 31
-  minutes in the run before that, and about an hour when layouts or other runs share the
-  machine (56 minutes in an earlier run). The decoder's two
+- `.ci/run` took 27 minutes on this tree with `CI_JOBS=6` and the machine
+  to itself, within the half hour asked for, but with little room: 30
+  minutes in a run of an earlier commit of this tree beside other jobs, 35
+  on the tree before with a layout run's gate-level tests beside it, and
+  about an hour when layouts or other runs share the machine (56 minutes in
+  an earlier run). The decoder's two
   testbench builds and the two builds of its mutant copies take 14 to 40
   minutes each under such load, and the mutant builds may take up to an hour
   before the step fails.
