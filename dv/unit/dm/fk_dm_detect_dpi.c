@@ -18,7 +18,7 @@ enum {
   DETECT_END_SAMPLE,
   DETECT_REFERENCE,
   DETECT_SEARCH_FROM,
-  DETECT_SUM_CLEAR,
+  DETECT_CLEAR_SPAN,
   DETECT_RECEIVED,
   DETECT_ALIGNED,
   DETECT_FIELDS
@@ -81,8 +81,9 @@ int dm_detect_model_sample(int in_i, int in_q, int64_t *values) {
   values[DETECT_END_SAMPLE] = model->burst.end_sample;
   values[DETECT_REFERENCE] = det->reference;
   values[DETECT_SEARCH_FROM] = model->burst.search_from;
-  /* 0 after an end inside a preamble, 254 otherwise */
-  values[DETECT_SUM_CLEAR] = model->burst.sum_clear ? model->sum_end - model->burst.end_sample : -1;
+  /* the span the sum drops after a received end: 0 inside a preamble, 251 otherwise */
+  values[DETECT_CLEAR_SPAN] =
+      model->burst.sum_clear ? model->sum_end - model->burst.end_sample : -1;
   values[DETECT_RECEIVED] = model->burst.end == FK_DM_END_PAYLOAD;
   values[DETECT_ALIGNED] = model->last_aligned == det->sample;
   return flags;

@@ -22,7 +22,7 @@ module fk_dm_detect_tb;
   localparam int F_END_SAMPLE = 13;
   localparam int F_REFERENCE = 14;
   localparam int F_SEARCH_FROM = 15;
-  localparam int F_SUM_CLEAR = 16;
+  localparam int F_CLEAR_SPAN = 16;
   localparam int F_RECEIVED = 17;
   localparam int F_ALIGNED = 18;
   localparam int CLEAR_GAP = 2 * PHASES - 5;
@@ -338,7 +338,7 @@ module fk_dm_detect_tb;
       // decision to clear shows in its count one cycle later.
       if (clear_check) begin
         clear_check = 1'b0;
-        // the count starts at 254 less the span that the model drops
+        // the count starts at 251 less the span that the model drops
         if (int'(u_dut.since_clear_q) != CLEAR_GAP - gap_expected) begin
           mismatch($sformatf("clear count %0d after the received end %0d, model's span %0d",
                              u_dut.since_clear_q, end_at, gap_expected));
@@ -421,7 +421,7 @@ module fk_dm_detect_tb;
             if (end_pending || (end_wait > 0)) mismatch("burst end before the last one was driven");
             end_pending = 1'b1;
             end_at = sample_index_t'(values[F_END_SAMPLE]);
-            end_gap = int'(values[F_SUM_CLEAR]);
+            end_gap = int'(values[F_CLEAR_SPAN]);
             end_received = values[F_RECEIVED] != 0;
             if ((end_gap >= 0) != end_received ||
                 (end_received && end_gap != 0 && end_gap != CLEAR_GAP)) begin
